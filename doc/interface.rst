@@ -1,0 +1,514 @@
+Darjeeling-LDPC interface specification
+=======================================
+
+Darjeeling-LDPC decodes and encodes regular quasi-cyclic LDPC codes that are
+loaded at run time into a table of eight code slots. The host drives it through
+an AXI4-Lite register port and one interrupt. Channel LLRs enter on a 512-bit
+AXI4-Stream, decoded information bits leave on a 128-bit AXI4-Stream with a
+status sideband, and the encoder has a 128-bit stream in each direction.
+Everything runs in one clock domain.
+
+This document specifies what is seen at the ports and registers, fully enough to
+build a reference model and a testbench from it. The numerical rules of the
+decoder are given once, in `Decoding rules`_.
+
+Build parameters
+----------------
+
+One configuration structure sizes the block. The shipped build and the test
+builds are listed below. Every build reports its parameters in the ``BUILD``
+register.
+
+========== ===== ========== ============ ====================================
+Build      Lanes Partitions Message bits Use
+========== ===== ========== ============ ====================================
+ship       80    4          5            shipped
+p2         80    2          5            test build
+z64        64    4          5            test build
+m4         80    4          4            test build
+m6         80    4          6            test build
+========== ===== ========== ============ ====================================
+
+Every build has 8 code slots, a submission queue of 32 descriptors, a completion
+queue of 32 entries, 3 LLR frame buffers and 4 hard-decision buffers.
+
+In the text below, ``L`` is the lane count, ``P`` the partition count and ``W``
+the message width of the build.
+
+Ports
+-----
+
+============== ====== ===================== ==============================================
+Port           Dir    Width                 Description
+============== ====== ===================== ==============================================
+clk_i          in     1                     clock, 96 MHz in the reference flow
+rst_ni         in     1                     asynchronous reset, active low
+axil_req_i     in     struct                AXI4-Lite request (AW, W, B ready, AR, R ready)
+axil_rsp_o     out    struct                AXI4-Lite response
+irq_o          out    1                     interrupt, active high, level
+s_llr_i        in     struct                LLR stream: TVALID, TDATA (512), TUSER (1), TLAST
+s_llr_ready_o  out    1                     LLR stream TREADY
+m_out_o        out    struct                decoded stream: TVALID, TDATA (128), TUSER (48), TLAST
+m_out_ready_i  in     1                     decoded stream TREADY
+s_enc_i        in     struct                encoder input: TVALID, TDATA (128), TUSER (3), TLAST
+s_enc_ready_o  out    1                     encoder input TREADY
+m_enc_o        out    struct                encoder output: TVALID, TDATA (128), TUSER (1), TLAST
+m_enc_ready_i  in     1                     encoder output TREADY
+============== ====== ===================== ==============================================
+
+The bus and stream structures are type parameters of the top level. Their
+default types are defined in the package (``dj_axil_req_t``, ``dj_axil_rsp_t``,
+``dj_llr_axis_t``, ``dj_out_axis_t``, ``dj_enc_in_axis_t``,
+``dj_enc_out_axis_t``). The AXI4-Lite address is 12 bits wide and the data 32
+bits. Write strobes are ignored, so every write writes the whole register.
+Every stream follows the AXI4-Stream rules: a transfer happens on a rising edge
+with TVALID and TREADY high, and a source holds TVALID and its payload stable
+until the transfer.
+
+Codes
+-----
+
+A code is an ``Mb`` x ``Nb`` array of ``Z`` x ``Z`` circulant permutation
+blocks, with every block present. Row ``r`` of block row ``i`` is connected to
+bit ``(r + s(i,j)) mod Z`` of block column ``j``, where ``s(i,j)`` is the shift
+of that block. A loadable code has ``2 <= Z <= L``, ``2P <= Nb <= 72``,
+``1 <= Mb <= 6`` and ``Mb < Nb``. The code length is ``N = Nb·Z``, and bit
+``n`` of a codeword is lane ``n mod Z`` of block column ``n div Z``.
+
+Block columns ``0`` to ``Kb - 1``, with ``Kb = Nb - Mb``, carry information bits.
+The remaining ``Mb`` block columns carry parity, except for up to 8 listed
+positions ``F`` in them, which carry information as well. The list holds one
+position for each unit of rank deficiency of H, so the code has
+``K = Kb·Z + |F|`` information bits.
+
+Shortening and puncturing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A code slot holds a puncture count ``q`` and a shortening count ``n_short``.
+
+* Puncturing removes the top ``q`` lanes (``Z - q`` to ``Z - 1``) of every
+  information block column from the transmitted stream, so ``q·Kb`` bits are
+  punctured. The punctured bits are spread over all information block columns,
+  so no check row starts with many erased inputs.
+* Shortening fixes to zero the first ``n_short`` information bits that are not
+  punctured, counted in position order. In block column ``j < Kb`` the
+  shortened lanes are ``0`` to ``sh(j) - 1`` with
+  ``sh(j) = min(Z - q, max(0, n_short - j·(Z - q)))``.
+
+A shortened bit is neither transmitted nor delivered. A punctured bit is not
+transmitted but is delivered like any other information bit.
+
+Bit order on the streams
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Transmitted order, used by the LLR stream and the encoder output: every
+  codeword position in increasing order, skipping shortened and punctured
+  positions. There are ``T = N - n_short - q·Kb`` transmitted bits.
+* Information order, used by the decoded stream and the encoder input: the
+  information block columns in increasing position order without the shortened
+  bits (the punctured bits included), followed by the positions ``F`` in list
+  order. There are ``Kout = Kb·Z - n_short + |F|`` information bits.
+
+Code table
+----------
+
+Each of the 8 code slots has two banks. One bank is active and is used by new
+jobs and new encoder frames. The host writes only the other bank, the shadow,
+and a commit makes the shadow active. A bank still bound to a job or an encoder
+frame is busy, see `Banks, commit and busy`_.
+
+The host writes the table through ``TAB_ADDR`` and ``TAB_DATA``. ``TAB_ADDR``
+selects the slot, a region and a 12-bit index. Each write to ``TAB_DATA``
+stores the word at that location of the slot's shadow bank and then increments
+the index. The table cannot be read back. Locations not listed below are out of
+range.
+
+Parameter region (region 0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ========= =====================================================================
+Index Bits      Field
+===== ========= =====================================================================
+0     6:0       ``Z``, circulant size
+0     14:8      ``Nb``, block columns
+0     18:16     ``Mb``, block rows
+1     3:0       ``k_split``, scale numerator of split mode, 1 to 8
+1     7:4       ``k_full``, scale numerator of full min-sum mode, 1 to 8
+1     8         default mode, 0 split, 1 full
+1     14:12     ``llr_shift``, LLR requantization shift, 0 to 7
+2     12:0      ``n_short``, shortened bits
+2     22:16     ``q``, punctured lanes per information block column
+3     3:0       ``|F|``, number of listed positions, 0 to 8
+8+f   6:0       lane of position ``f`` of the list F
+8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
+===== ========= =====================================================================
+
+Indices 4 to 7 are reserved and are written as zero. Unused bits are ignored.
+A list position with parity block column ``m`` and lane ``l`` is codeword bit
+``(Kb + m)·Z + l``.
+
+Shift region (region 1)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Index ``i·128 + j`` holds ``s(i,j)`` in bits 6:0, for block row ``i < 6`` and
+block column ``j < 72``. Every shift of the code must be below ``Z``.
+
+Generator region (region 2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder's circulant generator is described by the bits ``g(j,m)[t]``. They
+are defined by the codeword ``c`` that the circulant part of the encoder forms
+from a single information one at lane 0 of block column ``j``: lane ``t`` of
+parity block column ``m`` of that codeword is ``g(j,m)[t]``. An information one
+at lane ``u`` gives the same pattern rotated by ``u`` lanes. Index ``t·16 + w``
+holds, in bit ``b``, the bit ``g(j,m)[t]`` with ``j·6 + m = 32·w + b``, for
+``t < Z`` and ``w < 14``.
+
+Dense-row region (region 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Dense row ``f`` is a codeword whose information block columns are zero and
+whose value at the positions F is one at position ``f`` and zero at the others.
+Only its parity block columns are stored. Index ``f·32 + m·4 + w`` holds lanes
+``32·w`` to ``32·w + 31`` of parity block column ``m`` of dense row ``f``, for
+``f < 8``, ``m < 6`` and ``w < 3``.
+
+Commit validation
+~~~~~~~~~~~~~~~~~
+
+A commit of a slot checks the shadow bank's parameters. It is refused when any
+of the following holds, and the active bank is then kept.
+
+* ``Z < 2`` or ``Z > L``
+* ``Nb < 2P`` or ``Nb > 72``
+* ``Mb < 1``, ``Mb > 6`` or ``Mb >= Nb``
+* ``k_split`` or ``k_full`` outside 1 to 8
+* ``q >= Z``
+* ``n_short >= Kb·(Z - q)``
+* ``|F| > 8``, or a listed position with parity block column ``>= Mb`` or lane ``>= Z``
+
+The shifts, the generator and the dense rows are not checked.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned addresses. Unused bits read as
+zero. An access to an address not in the table gets SLVERR; a read then returns
+zero and a write changes nothing.
+
+======= =================== ====== ==========================================================
+Offset  Name                Access Description
+======= =================== ====== ==========================================================
+0x000   ID                  RO     0x444A0100
+0x004   BUILD               RO     lanes (7:0), partitions (11:8), message bits (15:12),
+                                   hard-decision buffers (19:16), code slots (23:20)
+0x008   CTRL                WO     bit 0 writes 1 to clear all statistics counters
+0x00C   STATUS              RO     bit 0 idle: no job queued, in intake, decoding or in output
+0x010   ERR_STATUS          W1C    sticky error bits, see `Errors`_
+0x014   IRQ_EN              RW     interrupt enables, same bit positions as IRQ_STATUS
+0x018   IRQ_STATUS          RO     bits 9:0 ERR_STATUS, bit 16 completion queue not empty
+0x01C   ITER_LIMIT          RW     default iteration limit, bits 4:0, reset value 8
+0x020   SQ_PUSH             WO     push one descriptor
+0x024   Q_STATUS            RO     submission queue count (7:0), completion queue count (15:8)
+0x028   CQ_HEAD0            RO     completion head entry, bits 31:0
+0x02C   CQ_HEAD1            RO     completion head entry, bits 47:32 in bits 15:0
+0x030   CQ_POP              WO     any write removes the completion head entry
+0x040   TAB_ADDR            RW     index (11:0), region (14:12), code slot (18:16)
+0x044   TAB_DATA            WO     write one word of the shadow bank, then index + 1
+0x048   TAB_COMMIT          WO     bits 2:0 name the slot to commit
+0x04C   TAB_STATUS          RO     per slot ``s``: bit 4s active bank valid, bit 4s+1 active
+                                   bank number, bit 4s+2 shadow bank busy
+0x080   STAT_FRAMES         RO     decoded frames (reject jobs not counted)
+0x084   STAT_FAILS          RO     decoded frames that did not pass
+0x088   STAT_REJECTS        RO     reject jobs
+0x08C   STAT_CORRECTED      RO     sum of flipped-bit counts of decoded frames
+0x100   STAT_HIST[0..31]    RO     ``0x100 + 4·n`` counts decoded frames that used ``n`` iterations
+======= =================== ====== ==========================================================
+
+``ITER_LIMIT`` accepts 1 to 31. A write of 0 is refused with SLVERR, sets
+ERR_STATUS bit 9 and leaves the register unchanged. The interrupt is
+``irq_o = |(IRQ_STATUS & IRQ_EN)``, a level that falls when its sources are
+cleared. Statistics counters are 32 bits wide and saturate at their maximum.
+
+Writes take effect in the order their AW and W transfers are accepted. The
+write response of a write comes after its effect is visible to a following read.
+
+Descriptors and jobs
+--------------------
+
+A write to ``SQ_PUSH`` pushes one descriptor onto the submission queue.
+
+====== ======= =========================================================================
+Bits   Field   Meaning
+====== ======= =========================================================================
+2:0    code    code slot
+7:3    limit   iteration limit, 1 to 31, or 0 for the value of ITER_LIMIT at the push
+9:8    mode    0 default mode of the slot, 1 split, 2 full min-sum, 3 reserved
+10     et      early termination enable
+11     cpl     post a completion entry
+15:12          reserved, ignored
+31:16  tag     returned with the result
+====== ======= =========================================================================
+
+A push to a full queue is answered with SLVERR, sets ERR_STATUS bit 0 and
+changes nothing, so the driver can retry the same descriptor. An accepted
+descriptor is checked at the push. It is a reject job when its code slot has no
+valid active bank or its mode is 3. A reject job is queued like any other and
+sets ERR_STATUS bit 1. Otherwise the job is bound at the push to the slot's
+active bank, and the limit, mode, early-termination bit and completion bit are
+fixed then. Later writes to ``ITER_LIMIT``, the table or a commit do not change
+a job already pushed.
+
+Jobs take LLR frames from the LLR stream in push order, one frame per job. A
+reject job takes its frame and drops it. Results leave the decoded stream in
+push order, and completion entries are posted in the same order.
+
+LLR stream
+----------
+
+Each beat carries 64 signed 8-bit LLRs, LLR ``n`` of the beat in TDATA bits
+``8n+7:8n``. A positive LLR favours a transmitted 0. A frame is the ``T``
+transmitted LLRs of one codeword in transmitted order, 64 per beat, so it takes
+``ceil(T / 64)`` beats. Lanes of the last beat past the end of the frame are
+ignored. TUSER marks the first beat of a frame and TLAST the last.
+
+The block opens a frame only on a beat whose TUSER is 1. A beat that arrives
+while no frame is open and whose TUSER is 0 is taken and dropped, and sets
+ERR_STATUS bit 3. Within an open frame TUSER is ignored, and the frame ends at
+TLAST.
+
+TREADY is low while the submission queue is empty, while no LLR buffer is free,
+and during reset. A frame whose TLAST comes early is short: its missing LLRs are
+zero. A frame with no TLAST on beat ``ceil(T / 64)`` is long: its extra beats are
+dropped up to TLAST. Both are decoded and both set ERR_STATUS bit 2 and a flag
+in the job's status.
+
+Decoded stream
+--------------
+
+A decoded job leaves as ``ceil(Kout / 128)`` beats. Information bit ``n``, in
+information order, is TDATA bit ``n mod 128`` of beat ``n div 128``. Bits past
+``Kout`` in the last beat are zero, and TLAST marks the last beat. A reject job
+leaves as one beat of zero data with TLAST. TUSER carries the job's status on
+every beat of the job.
+
+====== ============ ===============================================================
+Bits   Field        Meaning
+====== ============ ===============================================================
+4:0    iters        iterations run, 0 for a reject job
+6      pass         1 when the delivered hard decisions satisfy H·c = 0
+7      reject       the job was a reject job
+8      short        the LLR frame was short
+9      long         the LLR frame was long
+31:16  tag          descriptor tag
+47:32  flips        flipped-bit count, see `Decoding rules`_
+====== ============ ===============================================================
+
+Other bits are zero. A job whose completion bit is set begins on the stream only
+when the completion queue has room, and its entry is posted in the cycle its
+last beat is transferred.
+
+Completion queue
+----------------
+
+An entry holds the same 48 bits as TUSER. ``CQ_HEAD0`` and ``CQ_HEAD1`` show
+the head entry, and read zero while the queue is empty. A write to ``CQ_POP``
+removes the head. A pop of an empty queue is answered with SLVERR, sets
+ERR_STATUS bit 6 and changes nothing. A pop and a post in the same cycle both
+take effect.
+
+Encoder streams
+---------------
+
+The encoder takes the ``Kout`` information bits of one codeword in information
+order, 128 per beat, bit ``n`` in TDATA bit ``n mod 128`` of beat ``n div 128``,
+with TLAST on the last beat. TUSER of the first beat names the code slot, and
+the frame is bound to that slot's active bank. It emits the ``T`` transmitted
+bits of the codeword in transmitted order, 128 per beat, the last beat
+zero-padded and marked by TLAST. TUSER on the output is 1 on every beat of a
+codeword whose input had the wrong length. A short input is padded with zeros
+and a long one is truncated at ``Kout`` bits. An input naming a slot without a
+valid active bank is dropped up to TLAST, produces no output and sets
+ERR_STATUS bit 8. A wrong length sets bit 7.
+
+The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
+bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as
+the XOR over information bits ``u(j,t)`` (lane ``t`` of block column ``j``) of
+``u(j,t)·g(j,m)[(l - t) mod Z]``, with shortened bits as zero. Call this ``c0``.
+Then for every listed position ``f`` whose value in ``c0`` differs from the
+user's bit for it, dense row ``f`` is added. So ``c`` equals ``u`` on every
+information position, and H·c = 0 when the table holds a correct generator.
+
+Until the encoder is built, ``s_enc_ready_o`` and ``m_enc_o.tvalid`` stay low.
+
+Decoding rules
+--------------
+
+Messages and LLRs
+~~~~~~~~~~~~~~~~~
+
+A message is a ``W``-bit two's-complement number in the symmetric range
+``-M`` to ``M`` with ``M = 2^(W-1) - 1``, so the value ``-2^(W-1)`` never
+occurs. ``sat(x)`` clamps ``x`` to that range.
+
+An input LLR ``x`` is requantized with the slot's shift ``s`` to
+``sat(floor((x + h) / 2^s))``, where ``h = 2^(s-1)`` for ``s > 0`` and ``h = 0``
+for ``s = 0``. Shortened bits get the LLR ``+M``. Punctured bits, and the missing
+LLRs of a short frame, get 0. The requantized value is the channel value
+``λ`` of the bit, and its channel decision is 1 exactly when ``λ < 0``.
+
+Split-Row min-sum
+~~~~~~~~~~~~~~~~~
+
+Block column ``j`` belongs to partition ``p = j mod P`` at column slot
+``j div P``. A check row is split into ``P`` parts, one per partition, each
+holding the row's edges from that partition's block columns.
+
+The decoder keeps for every edge its last variable-to-check message ``β`` and,
+for every row part, a row state of ``min1``, ``min2``, ``idx`` and a sign
+product. An iteration does the following for every bit, using the row states of
+the previous iteration.
+
+1. For each edge ``e`` of the bit's column in row part ``R``, the check message
+   is ``α(e) = σ·m``. In split mode ``m`` is ``min2`` of ``R`` when the edge's
+   column slot equals ``idx`` of ``R`` and ``min1`` of ``R`` otherwise. The sign
+   ``σ`` is the XOR of the sign products of all ``P`` parts of the row and the
+   sign of the edge's previous ``β``, with 1 meaning negative. In the first
+   iteration every ``α`` is 0.
+2. The scaled magnitude is ``floor((m·k + 4) / 8)`` with ``k`` the slot's
+   ``k_split`` or ``k_full`` for the job's mode.
+3. ``APP = λ + Σ α`` over the bit's ``Mb`` edges, computed without saturation.
+4. The hard decision is 1 exactly when ``APP < 0``.
+5. For each edge, ``β(e) = sat(APP - α(e))``. The sign of ``β`` is 1 exactly
+   when ``β < 0``.
+6. The new row state of each part takes, over the part's edges in increasing
+   column slot order, ``min1`` as the smallest ``|β|``, ``idx`` as the column
+   slot of the first edge with that magnitude, ``min2`` as the smallest ``|β|``
+   of the other edges, and the sign product as the XOR of the signs of ``β``.
+
+A shortened bit keeps a hard decision of 0 and sends ``β = +M`` on every edge.
+
+Full min-sum mode differs only in step 1. The row's ``min1`` and ``min2`` are
+then taken over all ``P`` parts together, and ``m`` is ``min2`` for the single
+edge that holds the row's minimum (the first edge with the smallest magnitude in
+increasing block column order) and ``min1`` for every other edge.
+
+Note that when two edges of a row part tie for the smallest magnitude,
+``min1 = min2``, so every edge gets the same magnitude whichever edge ``idx``
+names.
+
+Iterations, syndrome and termination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every iteration's hard decisions are checked: the syndrome is zero when every
+row of H has even parity over them. If the job's early-termination bit is set
+and the syndrome is zero, decoding stops after that iteration. Otherwise it
+stops after ``limit`` iterations. ``iters`` reports the iterations run, the
+delivered hard decisions are those of the last iteration run, and ``pass`` is 1
+exactly when their syndrome is zero. ``flips`` counts the codeword bits whose
+delivered hard decision differs from the channel decision.
+
+Lanes at or above ``Z`` and block rows at or above ``Mb`` hold no edges. They
+never enter a syndrome, a sign product or a flip count.
+
+Banks, commit and busy
+----------------------
+
+A bank is busy while any job bound to it has not finished on the decoded stream
+or any encoder frame bound to it has not been fully emitted. A reject job binds
+no bank.
+
+A commit of a slot whose shadow passes validation makes the shadow the active
+bank and the old active bank the shadow, in the cycle of the write. Jobs and
+encoder frames already bound keep their bank. A commit that fails validation is
+answered with SLVERR, sets ERR_STATUS bit 5 and keeps the active bank. A commit
+is accepted while jobs are bound to either bank. A second commit before the old
+bank drains makes the old bank active again, with its unchanged contents, since
+a busy bank refuses writes.
+
+A ``TAB_DATA`` write to a busy shadow bank, or to an out-of-range location, is
+answered with SLVERR, sets ERR_STATUS bit 4 and writes nothing. A write to a
+bank marks that bank not valid until it is next made active by a commit that
+passes validation.
+
+Requests that meet
+------------------
+
+=============================================== ============================================================
+Case                                            Outcome
+=============================================== ============================================================
+read and write of one register in one cycle     the read returns the value before the write
+push while the decoder takes the queue head     both take effect, the full check uses the count before
+                                                the cycle
+completion pop on an empty queue                SLVERR, ERR_STATUS bit 6, nothing changes
+completion pop while an entry is posted         both take effect
+table write to a slot while it is committed     cannot meet: register writes take effect one at a time
+                                                in acceptance order
+commit while jobs are bound to the slot         accepted, bound jobs keep their bank
+second commit before the old bank drains        accepted, the old bank becomes active again
+statistics increment in the cycle of a clear    the clear wins, the increment is lost
+host table write while the encoder reads        the write waits for the gap between two codewords, and its
+                                                response comes after it is written
+error event in the cycle its bit is cleared     the bit stays set
+=============================================== ============================================================
+
+Errors
+------
+
+===== ============== ========================================= ================================================
+Bit   Name           Case                                      Action
+===== ============== ========================================= ================================================
+0     SQ_FULL        push to a full submission queue           push refused, SLVERR
+1     REJECT         descriptor with an invalid slot or mode 3 reject job queued, its frame dropped, it completes
+                                                               in order with reject status
+2     LLR_LEN        LLR frame short or long                   missing LLRs 0 or extra beats dropped, decoded,
+                                                               status flag
+3     LLR_STRAY      LLR beat with no frame open and TUSER 0   beat dropped
+4     TAB_WRITE      table write to a busy or out-of-range     write ignored, SLVERR
+                     location
+5     COMMIT         commit of a shadow that fails validation  active bank kept, SLVERR
+6     CQ_EMPTY       completion pop of an empty queue          nothing changes, SLVERR
+7     ENC_LEN        encoder frame of wrong length             padded or truncated, encoded, output TUSER set
+8     ENC_CODE       encoder frame naming an invalid slot      dropped up to TLAST, no output
+9     ITER_ARG       ITER_LIMIT write of 0                     write ignored, SLVERR
+===== ============== ========================================= ================================================
+
+A decoded frame whose syndrome is not zero at its limit is not an error. It is
+delivered with ``pass = 0`` and counted in ``STAT_FAILS``.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which has one clock domain. Assertion takes
+effect at once. Release is synchronized, and the block leaves reset on the
+second rising clock edge after ``rst_ni`` rises. From the next cycle every port
+follows its normal rules, so an AXI4-Lite transfer, a descriptor push and, once
+a descriptor is queued, an LLR beat are accepted in the first cycle after reset
+ends.
+
+Reset empties both queues, drops every job, frame and result in flight, clears
+ERR_STATUS, IRQ_EN and the statistics, sets ITER_LIMIT to 8, marks both banks of
+every code slot not valid and makes bank 0 active. Table contents are not
+relied on after reset and must be written again. While reset is asserted and
+until it ends, every READY and VALID output is low and ``irq_o`` is low.
+
+A frame that the demodulator was sending when reset came is not resumed:
+its remaining beats carry TUSER 0 and are dropped as stray beats.
+
+Performance
+-----------
+
+With ``C = ceil(Nb / P)`` cycles per pass, a job admitted while the other
+decoding slot is idle takes at most ``iters·(C + 10) + 16`` cycles from its
+admission to its decode result. With both slots busy, each iteration takes at
+most ``C + C' + 10`` cycles, where ``C'`` is the partner job's pass length.
+
+At the ports, a job that finds the block idle, with the decoded stream ready,
+delivers its first output beat at most ``iters·(C + 10) + 96`` cycles after the
+last beat of its LLR frame is transferred. This is the fixed pipeline latency
+bound that every job is tested against.
+
+In steady state with no backpressure and 8 iterations per job without early
+termination, the block decodes one 2,048-bit frame (Z = 64, Nb = 32, Mb = 6)
+per 72 cycles or fewer and one 5,256-bit frame (Z = 73, Nb = 72, Mb = 6) per
+160 cycles or fewer, measured between output frames after the first four.

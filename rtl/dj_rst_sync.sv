@@ -1,0 +1,28 @@
+module dj_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+`ifndef SYNTHESIS
+  initial assert (STAGES >= 2);
+
+  release_after_stages :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(sync_q[STAGES-2]));
+`endif
+
+endmodule
