@@ -7,6 +7,14 @@ module dj_clkgate #(
     output logic clk_o
 );
 
+`ifdef SYNTHESIS
+  // integrated gate of the IHP SG13G2 library, so timing sees a clock-gating check
+  sg13g2_lgcp_1 u_gate (
+      .CLK (clk_i),
+      .GATE(en_i | test_en_i),
+      .GCLK(clk_o)
+  );
+`else
   logic en_latched;
 
   // latch is transparent while the clock is low, so the enable settles before the rising edge
@@ -17,6 +25,7 @@ module dj_clkgate #(
   end
 
   assign clk_o = clk_i & en_latched;
+`endif
 
 `ifndef SYNTHESIS
   initial assert (BITS >= 1);
