@@ -1,0 +1,454 @@
+module dj_codetab
+  import dj_pkg::*;
+#(
+    parameter dj_cfg_t CFG = DJ_CFG_SHIP,
+    localparam int unsigned CODES = CFG.codes,
+    localparam int unsigned PARTS = CFG.parts,
+    localparam int unsigned MAX_MB = CFG.max_mb,
+    localparam int unsigned SHIFT_W = dj_shift_w(CFG),
+    localparam int unsigned GEN_W = CFG.max_nb * CFG.max_mb,
+    localparam int unsigned DENSE_W = CFG.max_mb * CFG.lanes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tab_req_valid_i,
+    input dj_tab_req_t tab_req_i,
+    output logic tab_req_ready_o,
+    output logic tab_rsp_err_o,
+    output dj_code_t code_o[CODES][2],
+    output logic [CODES-1:0] valid_o,
+    output logic [CODES-1:0] active_o,
+    output logic [CODES-1:0] busy_o,
+    input logic acquire_i,
+    input logic [SLOT_W-1:0] acquire_code_i,
+    input logic acquire_bank_i,
+    input logic release_i,
+    input logic [SLOT_W-1:0] release_code_i,
+    input logic release_bank_i,
+    input logic enc_acquire_i,
+    input logic [SLOT_W-1:0] enc_acquire_code_i,
+    input logic enc_acquire_bank_i,
+    input logic enc_release_i,
+    input logic [SLOT_W-1:0] enc_release_code_i,
+    input logic enc_release_bank_i,
+    input logic enc_busy_i,
+    input logic shift_rd_en_i,
+    input logic [SLOT_W-1:0] shift_rd_code_i,
+    input logic shift_rd_bank_i,
+    input logic [COL_W-1:0] shift_rd_col_i,
+    output logic [PARTS-1:0][MAX_MB-1:0][SHIFT_W-1:0] shift_rd_data_o,
+    input logic gen_rd_en_i,
+    input logic [SLOT_W-1:0] gen_rd_code_i,
+    input logic gen_rd_bank_i,
+    input logic [Z_W-1:0] gen_rd_row_i,
+    output logic [GEN_W-1:0] gen_rd_data_o,
+    input logic dense_rd_en_i,
+    input logic [SLOT_W-1:0] dense_rd_code_i,
+    input logic dense_rd_bank_i,
+    input logic [2:0] dense_rd_row_i,
+    output logic [DENSE_W-1:0] dense_rd_data_o
+);
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned MAX_NB = CFG.max_nb;
+  localparam int unsigned COL_SLOTS = dj_col_slots(CFG);
+  localparam int unsigned PART_BITS = $clog2(PARTS);
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned REF_W = 8;
+  localparam int unsigned PROD_W = NB_W + Z_W;
+
+  // shift RAM: one row per slot, bank and column slot
+  localparam int unsigned SHIFT_FIELDS = PARTS * MAX_MB;
+  localparam int unsigned SHIFT_ROW_W = SHIFT_FIELDS * SHIFT_W;
+  localparam int unsigned SHIFT_DEPTH = CODES * 2 * COL_SLOTS;
+  localparam int unsigned SHIFT_ADDR_W = $clog2(SHIFT_DEPTH);
+
+  // generator RAM: one row per slot, bank and lane
+  localparam int unsigned GEN_WORDS = (GEN_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned GEN_DEPTH = CODES * 2 * LANES;
+  localparam int unsigned GEN_ADDR_W = $clog2(GEN_DEPTH);
+
+  // dense-row RAM: one row per slot, bank and dense row
+  localparam int unsigned DENSE_ROWS = CFG.dense_rows;
+  localparam int unsigned DENSE_WORDS = 4;
+  localparam int unsigned DENSE_DEPTH = CODES * 2 * DENSE_ROWS;
+  localparam int unsigned DENSE_ADDR_W = $clog2(DENSE_DEPTH);
+
+  // parameter region indices
+  localparam int unsigned PARAM_SHAPE = 0;
+  localparam int unsigned PARAM_DECODE = 1;
+  localparam int unsigned PARAM_LENGTH = 2;
+  localparam int unsigned PARAM_NFIX = 3;
+  localparam int unsigned PARAM_FPOS = 8;
+  localparam int unsigned PARAM_LAST = PARAM_FPOS + NFIX_MAX - 1;
+
+  localparam int unsigned K_MAX = 8;
+
+  dj_code_t              code_q       [CODES] [2];
+  logic     [       1:0] bank_valid_q [CODES];
+  logic     [ CODES-1:0] active_q;
+  logic     [ REF_W-1:0] ref_q        [CODES] [2];
+
+  // request decode
+  logic     [SLOT_W-1:0] req_code;
+  logic                  req_bank;
+  logic                  req_busy;
+  logic                  req_in_range;
+  logic                  req_ram_wait;
+  logic                  req_commit;
+  logic                  req_write;
+  logic                  req_err;
+  logic                  commit_ok;
+  logic                  commit_flip;
+  logic                  write_any;
+  logic                  write_param;
+  logic                  write_shift;
+  logic                  write_gen;
+  logic                  write_dense;
+
+  // index fields
+  logic     [       4:0] shift_row;
+  logic     [  NB_W-1:0] shift_col;
+  logic     [   Z_W-1:0] shift_value;
+  logic     [       7:0] gen_lane;
+  logic     [       3:0] gen_word;
+  logic     [       6:0] dense_row;
+  logic     [       2:0] dense_col;
+  logic     [       1:0] dense_word;
+
+  // the mode and the LLR shift take any value, so validation does not read them
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic params_ok(input dj_code_t code);
+    logic              ok;
+    logic [  NB_W-1:0] kb;
+    logic [   Z_W-1:0] z_kept;
+    logic [PROD_W-1:0] info_bits;
+    ok = (code.z >= Z_W'(2)) && (32'(code.z) <= LANES);
+    ok &= (32'(code.nb) >= 2 * PARTS) && (32'(code.nb) <= MAX_NB);
+    ok &= (code.mb >= MB_W'(1)) && (32'(code.mb) <= MAX_MB) && (NB_W'(code.mb) < code.nb);
+    ok &= (code.k_split >= K_W'(1)) && (32'(code.k_split) <= K_MAX);
+    ok &= (code.k_full >= K_W'(1)) && (32'(code.k_full) <= K_MAX);
+    ok &= (code.n_punct < code.z);
+    kb = code.nb - NB_W'(code.mb);
+    z_kept = code.z - code.n_punct;
+    info_bits = PROD_W'(kb) * PROD_W'(z_kept);
+    ok &= (PROD_W'(code.n_short) < info_bits);
+    ok &= (32'(code.n_fix) <= NFIX_MAX);
+    for (int unsigned f = 0; f < NFIX_MAX; f++) begin
+      if (NFIX_W'(f) < code.n_fix) begin
+        ok &= (code.fpos[f].col < code.mb) && (code.fpos[f].lane < code.z);
+      end
+    end
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // request decode
+  assign req_code = tab_req_i.code;
+  assign req_bank = !active_q[req_code];
+  assign req_busy = (ref_q[req_code][req_bank] != '0);
+  assign req_commit = tab_req_valid_i && tab_req_i.commit;
+  assign req_write = tab_req_valid_i && !tab_req_i.commit;
+
+  assign shift_row = tab_req_i.index[11:7];
+  assign shift_col = tab_req_i.index[6:0];
+  assign shift_value = tab_req_i.data[Z_W-1:0];
+  assign gen_lane = tab_req_i.index[11:4];
+  assign gen_word = tab_req_i.index[3:0];
+  assign dense_row = tab_req_i.index[11:5];
+  assign dense_col = tab_req_i.index[4:2];
+  assign dense_word = tab_req_i.index[1:0];
+
+  always_comb begin
+    req_in_range = 1'b0;
+    req_ram_wait = 1'b0;
+    unique case (tab_req_i.region)
+      TAB_PARAM: req_in_range = (32'(tab_req_i.index) <= PARAM_LAST);
+      TAB_SHIFT: begin
+        req_in_range = (32'(shift_row) < MAX_MB) && (32'(shift_col) < MAX_NB)
+            && (32'(shift_value) < LANES);
+      end
+      TAB_GEN: begin
+        req_in_range = (32'(gen_lane) < LANES) && (32'(gen_word) < GEN_WORDS);
+        req_ram_wait = enc_busy_i || gen_rd_en_i;
+      end
+      TAB_DENSE: begin
+        req_in_range = (32'(dense_row) < DENSE_ROWS) && (32'(dense_col) < MAX_MB)
+            && (32'(dense_word) < DENSE_WORDS) && (32'(dense_word) * WORD_W < LANES);
+        req_ram_wait = enc_busy_i || dense_rd_en_i;
+      end
+      default:   ;
+    endcase
+  end
+
+  assign commit_ok = params_ok(code_q[req_code][req_bank]);
+
+  // an erroneous write is answered at once, a good one waits for the encoder to leave the RAM
+  always_comb begin
+    req_err = 1'b0;
+    tab_req_ready_o = 1'b0;
+    if (req_commit) begin
+      req_err = !commit_ok;
+      tab_req_ready_o = 1'b1;
+    end else if (req_write) begin
+      req_err = !req_in_range || req_busy;
+      tab_req_ready_o = req_err || !req_ram_wait;
+    end
+  end
+
+  assign tab_rsp_err_o = req_err;
+  assign commit_flip = req_commit && commit_ok;
+  assign write_any = req_write && tab_req_ready_o && !req_err;
+  assign write_param = write_any && (tab_req_i.region == TAB_PARAM);
+  assign write_shift = write_any && (tab_req_i.region == TAB_SHIFT);
+  assign write_gen = write_any && (tab_req_i.region == TAB_GEN);
+  assign write_dense = write_any && (tab_req_i.region == TAB_DENSE);
+
+  // bank state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        bank_valid_q[slot] <= '0;
+      end
+    end else begin
+      if (commit_flip) begin
+        active_q[req_code] <= req_bank;
+        bank_valid_q[req_code][req_bank] <= 1'b1;
+      end
+      if (write_any) begin
+        bank_valid_q[req_code][req_bank] <= 1'b0;
+      end
+    end
+  end
+
+  // parameters; reset so that a commit of a partly written bank is deterministic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        code_q[slot][0] <= '0;
+        code_q[slot][1] <= '0;
+      end
+    end else if (write_param) begin
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
+        code_q[req_code][req_bank].z  <= tab_req_i.data[6:0];
+        code_q[req_code][req_bank].nb <= tab_req_i.data[14:8];
+        code_q[req_code][req_bank].mb <= tab_req_i.data[18:16];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_DECODE)) begin
+        code_q[req_code][req_bank].k_split      <= tab_req_i.data[3:0];
+        code_q[req_code][req_bank].k_full       <= tab_req_i.data[7:4];
+        code_q[req_code][req_bank].full_default <= tab_req_i.data[8];
+        code_q[req_code][req_bank].llr_shift    <= tab_req_i.data[14:12];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
+        code_q[req_code][req_bank].n_short <= tab_req_i.data[12:0];
+        code_q[req_code][req_bank].n_punct <= tab_req_i.data[22:16];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_NFIX)) begin
+        code_q[req_code][req_bank].n_fix <= tab_req_i.data[3:0];
+      end
+      for (int unsigned f = 0; f < NFIX_MAX; f++) begin
+        if (tab_req_i.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
+          code_q[req_code][req_bank].fpos[f].lane <= tab_req_i.data[6:0];
+          code_q[req_code][req_bank].fpos[f].col  <= tab_req_i.data[10:8];
+        end
+      end
+    end
+  end
+
+  assign code_o = code_q;
+  for (genvar slot = 0; slot < CODES; slot++) begin : g_status
+    assign valid_o[slot] = bank_valid_q[slot][active_q[slot]];
+    assign busy_o[slot]  = (ref_q[slot][!active_q[slot]] != '0);
+  end
+  assign active_o = active_q;
+
+  // bank references, every source may hit the same counter in one cycle
+  logic [1:0] ref_up  [CODES][2];
+  logic [1:0] ref_down[CODES][2];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        ref_up[slot][bank] = 2'(hits(acquire_i, acquire_code_i, acquire_bank_i, slot, bank)) +
+            2'(hits(enc_acquire_i, enc_acquire_code_i, enc_acquire_bank_i, slot, bank));
+        ref_down[slot][bank] = 2'(hits(release_i, release_code_i, release_bank_i, slot, bank)) +
+            2'(hits(enc_release_i, enc_release_code_i, enc_release_bank_i, slot, bank));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        ref_q[slot][0] <= '0;
+        ref_q[slot][1] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          ref_q[slot][bank] <= ref_q[slot][bank] + REF_W'(ref_up[slot][bank])
+              - REF_W'(ref_down[slot][bank]);
+        end
+      end
+    end
+  end
+
+  function automatic logic hits(input logic valid, input logic [SLOT_W-1:0] code, input logic bank,
+                                input int unsigned slot, input int unsigned slot_bank);
+    return valid && (32'(code) == slot) && (32'(bank) == slot_bank);
+  endfunction
+
+  // shift RAM
+  logic [SHIFT_ADDR_W-1:0] shift_raddr;
+  logic [SHIFT_ADDR_W-1:0] shift_waddr;
+  logic [ SHIFT_ROW_W-1:0] shift_wdata;
+  logic [ SHIFT_ROW_W-1:0] shift_wmask;
+  logic [ SHIFT_ROW_W-1:0] shift_rdata;
+  logic [   PART_BITS-1:0] shift_part;
+  logic [        NB_W-1:0] shift_slot;
+
+  assign shift_raddr = SHIFT_ADDR_W'({shift_rd_code_i, shift_rd_bank_i}) * SHIFT_ADDR_W'(COL_SLOTS)
+      + SHIFT_ADDR_W'(shift_rd_col_i);
+
+  // block column j lives in partition j mod P at column slot j div P, with P a power of two
+  assign shift_part = shift_col[PART_BITS-1:0];
+  assign shift_slot = shift_col >> PART_BITS;
+  assign shift_waddr = SHIFT_ADDR_W'({req_code, req_bank}) * SHIFT_ADDR_W'(COL_SLOTS)
+      + SHIFT_ADDR_W'(shift_slot);
+
+  always_comb begin
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      for (int unsigned row = 0; row < MAX_MB; row++) begin
+        shift_wdata[(part*MAX_MB+row)*SHIFT_W+:SHIFT_W] = shift_value[SHIFT_W-1:0];
+        shift_wmask[(part*MAX_MB+row)*SHIFT_W+:SHIFT_W] =
+            {SHIFT_W{(shift_part == PART_BITS'(part)) && (shift_row == 5'(row))}};
+      end
+    end
+  end
+
+  dj_ram_1r1w #(
+      .DEPTH(SHIFT_DEPTH),
+      .WIDTH(SHIFT_ROW_W)
+  ) u_shift_ram (
+      .clk_i  (clk_i),
+      .re_i   (shift_rd_en_i),
+      .raddr_i(shift_raddr),
+      .rdata_o(shift_rdata),
+      .we_i   (write_shift),
+      .waddr_i(shift_waddr),
+      .wdata_i(shift_wdata),
+      .wmask_i(shift_wmask)
+  );
+
+  assign shift_rd_data_o = shift_rdata;
+
+  // generator RAM
+  logic [GEN_ADDR_W-1:0] gen_addr;
+  logic [     GEN_W-1:0] gen_wdata;
+  logic [     GEN_W-1:0] gen_wmask;
+
+  always_comb begin
+    if (gen_rd_en_i) begin
+      gen_addr = GEN_ADDR_W'({gen_rd_code_i, gen_rd_bank_i}) * GEN_ADDR_W'(LANES)
+          + GEN_ADDR_W'(gen_rd_row_i);
+    end else begin
+      gen_addr = GEN_ADDR_W'({req_code, req_bank}) * GEN_ADDR_W'(LANES) + GEN_ADDR_W'(gen_lane);
+    end
+    for (int unsigned bit_index = 0; bit_index < GEN_W; bit_index++) begin
+      gen_wdata[bit_index] = tab_req_i.data[bit_index%WORD_W];
+      gen_wmask[bit_index] = (gen_word == 4'(bit_index / WORD_W));
+    end
+  end
+
+  dj_ram_1rw #(
+      .DEPTH(GEN_DEPTH),
+      .WIDTH(GEN_W)
+  ) u_gen_ram (
+      .clk_i  (clk_i),
+      .en_i   (gen_rd_en_i || write_gen),
+      .we_i   (write_gen),
+      .addr_i (gen_addr),
+      .wdata_i(gen_wdata),
+      .wmask_i(gen_wmask),
+      .rdata_o(gen_rd_data_o)
+  );
+
+  // dense-row RAM, bit m * lanes + lane of a row
+  logic [DENSE_ADDR_W-1:0] dense_addr;
+  logic [     DENSE_W-1:0] dense_wdata;
+  logic [     DENSE_W-1:0] dense_wmask;
+
+  always_comb begin
+    if (dense_rd_en_i) begin
+      dense_addr = DENSE_ADDR_W'({dense_rd_code_i, dense_rd_bank_i}) * DENSE_ADDR_W'(DENSE_ROWS)
+          + DENSE_ADDR_W'(dense_rd_row_i);
+    end else begin
+      dense_addr = DENSE_ADDR_W'({req_code, req_bank}) * DENSE_ADDR_W'(DENSE_ROWS)
+          + DENSE_ADDR_W'(dense_row);
+    end
+    for (int unsigned bit_index = 0; bit_index < DENSE_W; bit_index++) begin
+      dense_wdata[bit_index] = tab_req_i.data[(bit_index%LANES)%WORD_W];
+      dense_wmask[bit_index] = (dense_col == 3'(bit_index / LANES))
+          && (dense_word == 2'((bit_index % LANES) / WORD_W));
+    end
+  end
+
+  dj_ram_1rw #(
+      .DEPTH(DENSE_DEPTH),
+      .WIDTH(DENSE_W)
+  ) u_dense_ram (
+      .clk_i  (clk_i),
+      .en_i   (dense_rd_en_i || write_dense),
+      .we_i   (write_dense),
+      .addr_i (dense_addr),
+      .wdata_i(dense_wdata),
+      .wmask_i(dense_wmask),
+      .rdata_o(dense_rd_data_o)
+  );
+
+`ifndef SYNTHESIS
+  initial assert ((1 << PART_BITS) == PARTS);
+  initial assert (SHIFT_W <= Z_W);
+
+  shadow_never_written_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_any |-> ref_q[req_code][req_bank] == '0);
+
+  // verilog_format: off
+  commit_flips_only_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q != $past(active_q) |-> $past(commit_flip)
+      && (active_q ^ $past(active_q)) == (CODES'(1) << $past(req_code)));
+
+  committed_bank_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_flip |=> valid_o[$past(req_code)]);
+  // verilog_format: on
+
+  encoder_owns_gen_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_gen |-> !gen_rd_en_i && !enc_busy_i);
+
+  encoder_owns_dense_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_dense |-> !dense_rd_en_i && !enc_busy_i);
+
+  acquire_valid_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acquire_i |-> bank_valid_q[acquire_code_i][acquire_bank_i]);
+
+  for (genvar slot = 0; slot < CODES; slot++) begin : g_ref_checks
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      ref_no_underflow :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(ref_q[slot][bank]) + 32'(ref_up[slot][bank]) >= 32'(ref_down[slot][bank]));
+
+      ref_no_overflow :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(ref_q[slot][bank]) + 32'(ref_up[slot][bank]) < (1 << REF_W));
+    end
+  end
+`endif
+
+endmodule
