@@ -1,0 +1,289 @@
+module dj_cnu
+  import dj_pkg::*;
+#(
+    parameter dj_cfg_t CFG = DJ_CFG_SHIP,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned MAX_MB = CFG.max_mb,
+    localparam int unsigned ROWS = dj_rows(CFG),
+    localparam int unsigned MAG_W = dj_mag_w(CFG),
+    localparam int unsigned IDX_W = dj_idx_w(CFG)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // edge-sign read (stage I), data in stage R
+    input  logic                         sign_rd_en_i,
+    input  logic                         sign_rd_slot_i,
+    input  logic [ COL_W-1:0]            sign_rd_col_i,
+    output logic [MAX_MB-1:0][LANES-1:0] edge_sign_o,
+
+    // row state of one slot (stage R)
+    input  logic                                    state_slot_i,
+    output logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] min1_o,
+    output logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] min2_o,
+    output logic [MAX_MB-1:0][LANES-1:0][IDX_W-1:0] idx_o,
+    output logic [MAX_MB-1:0][LANES-1:0]            owner_o,
+    output logic [MAX_MB-1:0][LANES-1:0]            total_sign_o,
+
+    // accumulator update (stage C), beta in row order
+    input logic                                    upd_valid_i,
+    input logic                                    upd_first_i,
+    input logic                                    upd_slot_i,
+    input logic [ COL_W-1:0]                       upd_col_i,
+    input logic [   Z_W-1:0]                       upd_z_i,
+    input logic [  MB_W-1:0]                       upd_mb_i,
+    input logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] beta_mag_i,
+    input logic [MAX_MB-1:0][LANES-1:0]            beta_sign_i,
+    input logic [MAX_MB-1:0][LANES-1:0]            hd_i,
+
+    // pass end (stage X)
+    input  logic            x_valid_i,
+    input  logic            x_slot_i,
+    input  logic [MB_W-1:0] x_mb_i,
+    output logic [ROWS-1:0] x_sign_o,
+    output logic [ROWS-1:0] x_parity_o,
+    input  logic [ROWS-1:0] sign_total_i
+);
+
+  localparam int unsigned COL_SLOTS = dj_col_slots(CFG);
+  localparam int unsigned SIGN_DEPTH = 2 * COL_SLOTS;
+  localparam int unsigned SIGN_ADDR_W = dj_clog2(SIGN_DEPTH);
+  localparam logic [MAG_W-1:0] MAG_MAX = MAG_W'(dj_msg_max(CFG));
+
+  typedef struct packed {
+    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0] min2;
+    logic [IDX_W-1:0] idx;
+    logic             sign;
+    logic             parity;
+  } acc_t;
+
+  typedef struct packed {
+    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0] min2;
+    logic [IDX_W-1:0] idx;
+    logic             sign;
+    logic             owner;
+  } state_t;
+
+  localparam acc_t ACC_NEUTRAL = '{
+      min1: MAG_MAX,
+      min2: MAG_MAX,
+      idx: '0,
+      sign: 1'b0,
+      parity: 1'b0
+  };
+  localparam int unsigned ACC_BITS = LANES * $bits(acc_t);
+  localparam int unsigned STATE_BITS = LANES * $bits(state_t);
+
+  logic   [     MAX_MB-1:0][ LANES-1:0] lane_used;
+  logic   [     MAX_MB-1:0]             row_used_upd;
+  logic   [     MAX_MB-1:0]             row_used_x;
+
+  // edge signs
+  logic   [SIGN_ADDR_W-1:0]             sign_rd_addr;
+  logic   [SIGN_ADDR_W-1:0]             sign_wr_addr;
+  logic   [       ROWS-1:0]             sign_rd_data;
+
+  // accumulators and row state
+  acc_t                                 acc_q        [MAX_MB][ LANES];
+  acc_t                                 acc_d        [MAX_MB][ LANES];
+  logic   [     MAX_MB-1:0]             acc_en;
+  logic   [     MAX_MB-1:0]             acc_clk;
+  state_t                               state_q      [     2][MAX_MB] [LANES];
+  state_t                               state_d      [MAX_MB][ LANES];
+  logic   [            1:0][MAX_MB-1:0] state_en;
+  logic   [            1:0][MAX_MB-1:0] state_clk;
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_row_used
+    assign row_used_upd[row] = (MB_W'(row) < upd_mb_i);
+    assign row_used_x[row]   = (MB_W'(row) < x_mb_i);
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign lane_used[row][lane] = (Z_W'(lane) < upd_z_i);
+    end
+  end
+
+  // Edge signs are written as whole words so that a macro without bit mask fits. Block rows at or
+  // above mb then hold stale signs, which are harmless because their alpha is never used.
+  assign sign_rd_addr = sign_rd_slot_i ? SIGN_ADDR_W'(COL_SLOTS) + SIGN_ADDR_W'(sign_rd_col_i)
+                                       : SIGN_ADDR_W'(sign_rd_col_i);
+  assign sign_wr_addr = upd_slot_i ? SIGN_ADDR_W'(COL_SLOTS) + SIGN_ADDR_W'(upd_col_i)
+                                   : SIGN_ADDR_W'(upd_col_i);
+
+  dj_ram_1r1w #(
+      .DEPTH     (SIGN_DEPTH),
+      .WIDTH     (ROWS),
+      .WRITE_MASK(1'b0)
+  ) u_sign_ram (
+      .clk_i  (clk_i),
+      .re_i   (sign_rd_en_i),
+      .raddr_i(sign_rd_addr),
+      .rdata_o(sign_rd_data),
+      .we_i   (upd_valid_i),
+      .waddr_i(sign_wr_addr),
+      .wdata_i(beta_sign_i),
+      .wmask_i('1)
+  );
+
+  assign edge_sign_o = sign_rd_data;
+
+  // accumulator update
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_update
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      acc_t base;
+      acc_t next;
+
+      assign base = upd_first_i ? ACC_NEUTRAL : acc_q[row][lane];
+
+      always_comb begin
+        next = base;
+        if (lane_used[row][lane]) begin
+          if (beta_mag_i[row][lane] < base.min1) begin
+            next.min2 = base.min1;
+            next.min1 = beta_mag_i[row][lane];
+            next.idx  = upd_col_i[IDX_W-1:0];
+          end else if (beta_mag_i[row][lane] < base.min2) begin
+            next.min2 = beta_mag_i[row][lane];
+          end
+          next.sign   = base.sign ^ beta_sign_i[row][lane];
+          next.parity = base.parity ^ hd_i[row][lane];
+        end
+      end
+
+      assign acc_d[row][lane] = next;
+    end
+  end
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_acc
+    assign acc_en[row] = upd_valid_i && row_used_upd[row];
+
+    dj_clkgate #(
+        .BITS(ACC_BITS)
+    ) u_acc_gate (
+        .clk_i    (clk_i),
+        .en_i     (acc_en[row]),
+        .test_en_i(1'b0),
+        .clk_o    (acc_clk[row])
+    );
+
+    acc_t acc_row_q[LANES];
+
+    always_ff @(posedge acc_clk[row]) begin
+      acc_row_q <= acc_d[row];
+    end
+
+    assign acc_q[row] = acc_row_q;
+  end
+
+  // pass end exchange
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_exchange
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign x_sign_o[row*LANES+lane]   = x_valid_i && row_used_x[row] && acc_q[row][lane].sign;
+      assign x_parity_o[row*LANES+lane] = x_valid_i && row_used_x[row] && acc_q[row][lane].parity;
+    end
+  end
+
+  // row state load, minimum exchange of full mode not built so the owner flag stays clear
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_load
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign state_d[row][lane] = '{
+              min1: acc_q[row][lane].min1,
+              min2: acc_q[row][lane].min2,
+              idx: acc_q[row][lane].idx,
+              sign: sign_total_i[row*LANES+lane],
+              owner: 1'b0
+          };
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_state
+    for (genvar row = 0; row < MAX_MB; row++) begin : g_row
+      assign state_en[slot][row] = x_valid_i && (x_slot_i == 1'(slot)) && row_used_x[row];
+
+      dj_clkgate #(
+          .BITS(STATE_BITS)
+      ) u_state_gate (
+          .clk_i    (clk_i),
+          .en_i     (state_en[slot][row]),
+          .test_en_i(1'b0),
+          .clk_o    (state_clk[slot][row])
+      );
+
+      state_t state_row_q[LANES];
+
+      always_ff @(posedge state_clk[slot][row]) begin
+        state_row_q <= state_d[row];
+      end
+
+      assign state_q[slot][row] = state_row_q;
+    end
+  end
+
+  // row state read
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_read
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      state_t state;
+
+      assign state                   = state_slot_i ? state_q[1][row][lane] : state_q[0][row][lane];
+      assign min1_o[row][lane]       = state.min1;
+      assign min2_o[row][lane]       = state.min2;
+      assign idx_o[row][lane]        = state.idx;
+      assign owner_o[row][lane]      = state.owner;
+      assign total_sign_o[row][lane] = state.sign;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic acc_ordered;
+  logic beta_ok;
+
+  // sign and magnitude of beta never form a negative zero
+  always_comb begin
+    beta_ok = 1'b1;
+    for (int unsigned row = 0; row < MAX_MB; row++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (row_used_upd[row] && lane_used[row][lane]) begin
+          if (beta_sign_i[row][lane] && beta_mag_i[row][lane] == '0) begin
+            beta_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    acc_ordered = 1'b1;
+    for (int unsigned row = 0; row < MAX_MB; row++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (row_used_x[row] && acc_q[row][lane].min1 > acc_q[row][lane].min2) begin
+          acc_ordered = 1'b0;
+        end
+      end
+    end
+  end
+
+  sign_ram_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sign_rd_en_i && upd_valid_i |-> sign_rd_addr != sign_wr_addr);
+
+  sign_read_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sign_rd_en_i |-> 32'(sign_rd_col_i) < COL_SLOTS);
+
+  update_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   upd_valid_i |-> 32'(upd_col_i) < COL_SLOTS && upd_mb_i >= MB_W'(1)
+                   && 32'(upd_mb_i) <= MAX_MB && upd_z_i >= Z_W'(2) && 32'(upd_z_i) <= LANES);
+
+  first_update_at_slot_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   upd_valid_i && upd_first_i |-> upd_col_i == '0);
+
+  beta_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> beta_ok);
+
+  accumulators_ordered_at_exchange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i |-> acc_ordered);
+`endif
+
+endmodule
