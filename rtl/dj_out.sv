@@ -1,0 +1,652 @@
+module dj_out
+  import dj_pkg::*;
+#(
+    parameter dj_cfg_t CFG = DJ_CFG_SHIP,
+    parameter type out_axis_t = dj_out_axis_t
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     adm_valid_i,
+    // the job's limit, mode and early-termination bit are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dj_adm_t                                  adm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     adm_ready_o,
+    input  logic                                     done_valid_i,
+    input  dj_done_t                                 done_i,
+    input  logic      [CFG.parts-1:0]                hd_we_i,
+    input  logic      [CFG.parts-1:0][ HD_BUF_W-1:0] hd_buf_i,
+    input  logic      [CFG.parts-1:0][    COL_W-1:0] hd_col_i,
+    input  logic      [CFG.parts-1:0][CFG.lanes-1:0] hd_data_i,
+    input  dj_code_t                                 code_i        [CFG.codes][2],
+    output out_axis_t                                m_out_o,
+    input  logic                                     m_out_ready_i,
+    output logic                                     hd_free_o,
+    output logic      [ HD_BUF_W-1:0]                hd_free_buf_o,
+    output logic                                     cq_push_o,
+    output dj_cpl_t                                  cq_entry_o,
+    input  logic                                     cq_full_i,
+    output logic                                     release_o,
+    output logic      [   SLOT_W-1:0]                release_code_o,
+    output logic                                     release_bank_o,
+    output logic                                     stat_valid_o,
+    output dj_cpl_t                                  stat_o,
+    output logic                                     idle_o
+);
+
+  localparam int unsigned PARTS = CFG.parts;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned BUFS = CFG.hd_bufs;
+  localparam int unsigned SLOTS = dj_col_slots(CFG);
+  localparam int unsigned HD_DEPTH = BUFS * SLOTS;
+  localparam int unsigned HD_ADDR_W = (HD_DEPTH > 1) ? $clog2(HD_DEPTH) : 1;
+  localparam int unsigned PART_W = dj_clog2(PARTS);
+  localparam int unsigned BUF_W = dj_clog2(BUFS);
+  localparam int unsigned LIST_DEPTH = 2 * BUFS;
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam int unsigned COUNT_W = Z_W;
+  localparam int unsigned BEAT_W = OUT_DATA_W;
+  localparam int unsigned FILL_W = $clog2(BEAT_W);
+  localparam int unsigned SUM_W = FILL_W + 1;
+  localparam int unsigned ACC_W = BEAT_W - 1;
+  localparam int unsigned MERGE_W = ACC_W + LANES;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_INFO,
+    ST_FIX,
+    ST_DRAIN
+  } state_e;
+
+  // order list
+  logic                       list_valid;
+  dj_adm_t                    list_head;
+  logic                       list_pop;
+  logic    [LIST_COUNT_W-1:0] list_count;
+
+  dj_fifo #(
+      .data_t(dj_adm_t),
+      .DEPTH (LIST_DEPTH)
+  ) u_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(adm_valid_i),
+      .push_ready_o(adm_ready_o),
+      .push_data_i (adm_i),
+      .pop_valid_o (list_valid),
+      .pop_ready_i (list_pop),
+      .pop_data_o  (list_head),
+      .count_o     (list_count)
+  );
+
+  // decode results per buffer
+  logic [ BUFS-1:0]             done_q;
+  logic [ BUFS-1:0][ITER_W-1:0] res_iters_q;
+  logic [ BUFS-1:0]             res_pass_q;
+  logic [ BUFS-1:0][FLIP_W-1:0] res_flips_q;
+  logic [BUF_W-1:0]             done_buf;
+  logic [BUF_W-1:0]             head_buf;
+
+  assign done_buf = done_i.hd_buf[BUF_W-1:0];
+  assign head_buf = list_head.hd_buf[BUF_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      if (hd_free_o) begin
+        done_q[head_buf] <= 1'b0;
+      end
+      if (done_valid_i) begin
+        done_q[done_buf] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_valid_i) begin
+      res_iters_q[done_buf] <= done_i.iters;
+      res_pass_q[done_buf]  <= done_i.pass;
+      res_flips_q[done_buf] <= done_i.flips;
+    end
+  end
+
+  // hard-decision buffers
+  logic [    PARTS-1:0]                rd_en;
+  logic [HD_ADDR_W-1:0]                rd_addr;
+  logic [    PARTS-1:0][    LANES-1:0] rd_data;
+  logic [    PARTS-1:0][HD_ADDR_W-1:0] wr_addr;
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_hd
+    assign wr_addr[part] = HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
+        + HD_ADDR_W'(hd_col_i[part]);
+
+    dj_ram_1r1w #(
+        .DEPTH     (HD_DEPTH),
+        .WIDTH     (LANES),
+        .WRITE_MASK(1'b0)
+    ) u_hd_ram (
+        .clk_i  (clk_i),
+        .re_i   (rd_en[part]),
+        .raddr_i(rd_addr),
+        .rdata_o(rd_data[part]),
+        .we_i   (hd_we_i[part]),
+        .waddr_i(wr_addr[part]),
+        .wdata_i(hd_data_i[part]),
+        .wmask_i('1)
+    );
+  end
+
+  // job start and end
+  state_e   state_q;
+  logic     head_done;
+  logic     start;
+  logic     start_reject;
+  logic     start_decode;
+  logic     last_xfer;
+  // only the fields that shape the information bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  dj_code_t head_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dj_cpl_t  cpl_q;
+  dj_cpl_t  head_cpl;
+
+  assign head_done = list_head.job.reject || done_q[head_buf];
+  assign start = (state_q == ST_IDLE) && list_valid && head_done
+      && (!list_head.job.cpl || !cq_full_i);
+  assign start_reject = start && list_head.job.reject;
+  assign start_decode = start && !list_head.job.reject;
+  assign head_code = code_i[list_head.job.code][list_head.job.bank];
+
+  always_comb begin
+    head_cpl             = '0;
+    head_cpl.tag         = list_head.job.tag;
+    head_cpl.short_frame = list_head.short_frame;
+    head_cpl.long_frame  = list_head.long_frame;
+    if (list_head.job.reject) begin
+      head_cpl.reject = 1'b1;
+    end else begin
+      head_cpl.iters = res_iters_q[head_buf];
+      head_cpl.pass  = res_pass_q[head_buf];
+      head_cpl.flips = res_flips_q[head_buf];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_q <= '0;
+    end else if (start) begin
+      cpl_q <= head_cpl;
+    end
+  end
+
+  // code shape of the current job
+  logic     [      Z_W-1:0] z_q;
+  logic     [      Z_W-1:0] kept_q;
+  logic     [     NB_W-1:0] kb_q;
+  logic     [     NB_W-1:0] kb_last_q;
+  logic     [   NFIX_W-1:0] nfix_q;
+  dj_fpos_t [ NFIX_MAX-1:0] fpos_q;
+  logic     [HD_ADDR_W-1:0] base_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_decode) begin
+      z_q       <= head_code.z;
+      kept_q    <= head_code.z - head_code.n_punct;
+      kb_q      <= head_code.nb - NB_W'(head_code.mb);
+      kb_last_q <= head_code.nb - NB_W'(head_code.mb) - 1'b1;
+      nfix_q    <= head_code.n_fix;
+      fpos_q    <= head_code.fpos;
+      base_q    <= HD_ADDR_W'(head_buf) * HD_ADDR_W'(SLOTS);
+    end
+  end
+
+  // column walk
+  logic     [    NB_W-1:0] col_q;
+  logic     [NSHORT_W-1:0] short_left_q;
+  logic     [  NFIX_W-1:0] fix_q;
+  logic                    first_q;
+  logic     [     Z_W-1:0] skip;
+  dj_fpos_t                fix_pos;
+  logic     [    NB_W-1:0] item_col;
+  logic     [     Z_W-1:0] item_lo;
+  logic     [ COUNT_W-1:0] item_count;
+  logic                    item_last;
+  logic                    item_valid;
+  logic     [  PART_W-1:0] item_part;
+  logic                    step;
+  logic                    fire;
+  logic                    b_valid_q;
+  logic                    w_advance;
+
+  // shortened lanes of this column, the first n_short kept bits overall
+  assign skip = (short_left_q > NSHORT_W'(kept_q)) ? kept_q : short_left_q[Z_W-1:0];
+  assign fix_pos = fpos_q[fix_q[$clog2(NFIX_MAX)-1:0]];
+
+  always_comb begin
+    item_col   = col_q;
+    item_lo    = skip;
+    item_count = z_q - skip;
+    item_last  = (col_q == kb_last_q) && (nfix_q == '0);
+    if (state_q == ST_FIX) begin
+      item_col   = kb_q + NB_W'(fix_pos.col);
+      item_lo    = fix_pos.lane;
+      item_count = COUNT_W'(1);
+      item_last  = (fix_q == nfix_q - 1'b1);
+    end
+  end
+
+  assign item_valid = (state_q == ST_INFO) || (state_q == ST_FIX);
+  assign item_part = item_col[PART_W-1:0];
+
+  // a fully shortened column is stepped over without a read or a pipeline slot
+  assign step = item_valid && ((item_count == '0) || !b_valid_q || w_advance);
+  assign fire = step && (item_count != '0);
+  assign rd_addr = base_q + HD_ADDR_W'(item_col >> PART_W);
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_rd_en
+    assign rd_en[part] = fire && (item_part == PART_W'(part));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      col_q        <= '0;
+      short_left_q <= '0;
+      fix_q        <= '0;
+      first_q      <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (start_reject) begin
+            state_q <= ST_DRAIN;
+          end else if (start_decode) begin
+            state_q      <= ST_INFO;
+            col_q        <= '0;
+            short_left_q <= head_code.n_short;
+            fix_q        <= '0;
+            first_q      <= 1'b1;
+          end
+        end
+        ST_INFO: begin
+          if (step) begin
+            col_q        <= col_q + 1'b1;
+            short_left_q <= short_left_q - NSHORT_W'(skip);
+            first_q      <= first_q && !fire;
+            if (col_q == kb_last_q) begin
+              state_q <= (nfix_q == '0) ? ST_DRAIN : ST_FIX;
+            end
+          end
+        end
+        ST_FIX: begin
+          if (step) begin
+            fix_q <= fix_q + 1'b1;
+            if (item_last) begin
+              state_q <= ST_DRAIN;
+            end
+          end
+        end
+        ST_DRAIN: begin
+          if (last_xfer) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // stage b, buffer word read
+  logic [ PART_W-1:0] b_part_q;
+  logic [    Z_W-1:0] b_lo_q;
+  logic [COUNT_W-1:0] b_count_q;
+  logic               b_first_q;
+  logic               b_last_q;
+  logic               b_advance;
+  logic               w_valid_q;
+  logic               c_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_part_q  <= '0;
+      b_lo_q    <= '0;
+      b_count_q <= '0;
+      b_first_q <= 1'b0;
+      b_last_q  <= 1'b0;
+    end else if (!b_valid_q || w_advance) begin
+      b_valid_q <= fire;
+      if (fire) begin
+        b_part_q  <= item_part;
+        b_lo_q    <= item_lo;
+        b_count_q <= item_count;
+        b_first_q <= first_q;
+        b_last_q  <= item_last;
+      end
+    end
+  end
+
+  assign b_advance = b_valid_q && w_advance;
+
+  // stage w, selected word
+  logic [    Z_W-1:0] w_lo_q;
+  logic [COUNT_W-1:0] w_count_q;
+  logic               w_first_q;
+  logic               w_last_q;
+  logic [  LANES-1:0] w_word_q;
+  logic [  LANES-1:0] w_mask;
+  logic [  LANES-1:0] w_bits;
+  logic               w_word_clk;
+
+  // the macro read time leaves no room for the rotate, so the word is registered first
+  dj_clkgate #(
+      .BITS(LANES)
+  ) u_word_gate (
+      .clk_i    (clk_i),
+      .en_i     (b_advance),
+      .test_en_i(1'b0),
+      .clk_o    (w_word_clk)
+  );
+
+  always_ff @(posedge w_word_clk) begin
+    w_word_q <= rd_data[b_part_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_lo_q    <= '0;
+      w_count_q <= '0;
+      w_first_q <= 1'b0;
+      w_last_q  <= 1'b0;
+    end else if (w_advance) begin
+      w_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        w_lo_q    <= b_lo_q;
+        w_count_q <= b_count_q;
+        w_first_q <= b_first_q;
+        w_last_q  <= b_last_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      w_mask[lane] = (COUNT_W'(lane) < w_count_q);
+    end
+  end
+
+  // lanes below lo are shortened, lanes past the count are stale or beyond Z
+  assign w_bits = (w_word_q >> w_lo_q) & w_mask;
+  assign w_advance = !w_valid_q || c_advance;
+
+  // stage c, aligned bits
+  logic               c_valid_q;
+  logic [COUNT_W-1:0] c_count_q;
+  logic               c_first_q;
+  logic               c_last_q;
+  logic [  LANES-1:0] c_bits_q;
+  logic               c_bits_clk;
+
+  dj_clkgate #(
+      .BITS(LANES)
+  ) u_bits_gate (
+      .clk_i    (clk_i),
+      .en_i     (w_valid_q && c_advance),
+      .test_en_i(1'b0),
+      .clk_o    (c_bits_clk)
+  );
+
+  always_ff @(posedge c_bits_clk) begin
+    c_bits_q <= w_bits;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_count_q <= '0;
+      c_first_q <= 1'b0;
+      c_last_q  <= 1'b0;
+    end else if (c_advance) begin
+      c_valid_q <= w_valid_q;
+      if (w_valid_q) begin
+        c_count_q <= w_count_q;
+        c_first_q <= w_first_q;
+        c_last_q  <= w_last_q;
+      end
+    end
+  end
+
+  // gearbox
+  logic [  ACC_W-1:0] acc_q;
+  logic [ FILL_W-1:0] fill_q;
+  logic               flush_q;
+  logic [  ACC_W-1:0] ins_acc;
+  logic [ FILL_W-1:0] ins_fill;
+  logic [MERGE_W-1:0] merged;
+  logic [  SUM_W-1:0] sum;
+  logic               beat_full;
+  logic               beat_tail;
+  logic               gear_beat;
+  logic               gear_take;
+  logic               out_valid_q;
+  logic               out_accept;
+  logic               acc_clk;
+
+  // a job starts from an empty accumulator, whatever the previous job left
+  assign ins_acc = c_first_q ? '0 : acc_q;
+  assign ins_fill = c_first_q ? '0 : fill_q;
+  assign merged = MERGE_W'(ins_acc) | (MERGE_W'(c_bits_q) << ins_fill);
+  assign sum = SUM_W'(ins_fill) + SUM_W'(c_count_q);
+  assign beat_full = sum[FILL_W];
+  assign beat_tail = (sum[FILL_W-1:0] != '0);
+  assign gear_beat = beat_full || c_last_q;
+  assign out_accept = !out_valid_q || m_out_ready_i;
+  assign gear_take = c_valid_q && (!gear_beat || out_accept);
+  assign c_advance = !c_valid_q || gear_take;
+
+  dj_clkgate #(
+      .BITS(ACC_W)
+  ) u_acc_gate (
+      .clk_i    (clk_i),
+      .en_i     (gear_take),
+      .test_en_i(1'b0),
+      .clk_o    (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    if (beat_full) begin
+      acc_q <= ACC_W'(merged >> BEAT_W);
+    end else begin
+      acc_q <= merged[ACC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q  <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      if (gear_take) begin
+        fill_q  <= sum[FILL_W-1:0];
+        flush_q <= c_last_q && beat_full && beat_tail;
+      end else if (flush_q && out_accept) begin
+        flush_q <= 1'b0;
+      end
+    end
+  end
+
+  // output beat
+  logic              out_load;
+  logic [BEAT_W-1:0] out_data;
+  logic              out_last;
+  logic [BEAT_W-1:0] out_data_q;
+  logic              out_last_q;
+  logic              out_clk;
+
+  assign out_load = (gear_take && gear_beat) || (flush_q && out_accept) || start_reject;
+
+  always_comb begin
+    if (flush_q) begin
+      out_data = BEAT_W'(acc_q);
+      out_last = 1'b1;
+    end else if (start_reject) begin
+      out_data = '0;
+      out_last = 1'b1;
+    end else begin
+      out_data = merged[BEAT_W-1:0];
+      out_last = c_last_q && !(beat_full && beat_tail);
+    end
+  end
+
+  dj_clkgate #(
+      .BITS(BEAT_W)
+  ) u_out_gate (
+      .clk_i    (clk_i),
+      .en_i     (out_load),
+      .test_en_i(1'b0),
+      .clk_o    (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_data_q <= out_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+      out_last_q  <= out_last;
+    end else if (m_out_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    m_out_o        = '0;
+    m_out_o.tvalid = out_valid_q;
+    m_out_o.tdata  = out_data_q;
+    m_out_o.tuser  = cpl_q;
+    m_out_o.tlast  = out_last_q;
+  end
+
+  // release at the last beat
+  assign last_xfer = out_valid_q && m_out_ready_i && out_last_q;
+  assign list_pop = last_xfer;
+
+  assign hd_free_o = last_xfer && !list_head.job.reject;
+  assign hd_free_buf_o = list_head.hd_buf;
+  assign release_o = last_xfer && !list_head.job.reject;
+  assign release_code_o = list_head.job.code;
+  assign release_bank_o = list_head.job.bank;
+  assign cq_push_o = last_xfer && list_head.job.cpl;
+  assign cq_entry_o = cpl_q;
+  assign stat_valid_o = last_xfer;
+  assign stat_o = cpl_q;
+  assign idle_o = (state_q == ST_IDLE) && !list_valid;
+
+`ifndef SYNTHESIS
+  // buffers between admission and free
+  logic [BUFS-1:0] listed_q;
+  logic [BUF_W-1:0] adm_buf;
+  logic adm_push;
+
+  assign adm_buf  = adm_i.hd_buf[BUF_W-1:0];
+  assign adm_push = adm_valid_i && adm_ready_o && !adm_i.job.reject;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+    end else begin
+      if (hd_free_o) begin
+        listed_q[head_buf] <= 1'b0;
+      end
+      if (adm_push) begin
+        listed_q[adm_buf] <= 1'b1;
+      end
+    end
+  end
+
+  // partitions whose write targets a buffer still open for results
+  function automatic logic [PARTS-1:0] write_open();
+    logic [PARTS-1:0] open;
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      open[part] = (32'(hd_buf_i[part]) < BUFS) && (32'(hd_col_i[part]) < SLOTS)
+          && !done_q[hd_buf_i[part][BUF_W-1:0]];
+    end
+    return open;
+  endfunction
+
+  initial begin
+    assert (PARTS >= 2 && (PARTS & (PARTS - 1)) == 0);
+    assert (LANES <= BEAT_W);
+    assert (NFIX_MAX == 2 ** $clog2(NFIX_MAX));
+  end
+
+  // the formatter breaks system calls inside properties
+  // verilog_format: off
+  out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_out_o.tvalid && !m_out_ready_i |=> $stable(m_out_o));
+
+  adm_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adm_valid_i && !adm_ready_o |=> adm_valid_i && $stable(adm_i));
+
+  list_head_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != ST_IDLE |-> list_valid && $stable(list_head));
+  // verilog_format: on
+
+  adm_buf_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adm_valid_i && !adm_i.job.reject |-> 32'(adm_i.hd_buf) < BUFS);
+
+  adm_buf_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adm_push |-> !listed_q[adm_buf]);
+
+  list_pop_only_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_pop |-> list_valid);
+
+  list_not_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(list_count) <= LIST_DEPTH && (adm_ready_o == (32'(list_count) < LIST_DEPTH)));
+
+  result_for_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_i |-> 32'(done_i.hd_buf) < BUFS && listed_q[done_buf] && !done_q[done_buf]);
+
+  write_before_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hd_we_i != '0 |-> (hd_we_i & ~write_open()) == '0);
+
+  read_only_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_en != '0 |-> !list_head.job.reject && done_q[head_buf] && listed_q[head_buf]);
+
+  free_by_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hd_free_o |-> list_valid && !list_head.job.reject && listed_q[head_buf] && done_q[head_buf]);
+
+  cq_post_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq_push_o |-> !cq_full_i);
+
+  start_with_output_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !out_valid_q && !flush_q);
+
+  flush_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_q |-> !c_valid_q && !w_valid_q && !b_valid_q);
+
+  idle_pipeline_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ST_IDLE |-> !b_valid_q && !w_valid_q && !c_valid_q && !out_valid_q);
+
+  release_only_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_o || cq_push_o || stat_valid_o |-> state_q == ST_DRAIN);
+`endif
+
+endmodule
