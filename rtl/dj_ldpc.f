@@ -11,6 +11,7 @@ rtl/dj_codetab.sv
 rtl/dj_stats.sv
 rtl/dj_llrin.sv
 rtl/dj_sched.sv
+rtl/dj_agen.sv
 rtl/dj_vnu.sv
 rtl/dj_cnu.sv
 rtl/dj_part.sv

@@ -143,6 +143,12 @@ module dj_ldpc
   logic     [           2:0]   dense_rd_row;
   logic     [ROWS-1:0]         dense_rd_data;
 
+  // the encoder is not built yet, so its inputs and the table's encoder read data go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_encoder;
+  assign unused_encoder = ^{s_enc_i, m_enc_ready_i, gen_rd_data, dense_rd_data};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign s_enc_ready_o    = 1'b0;
   assign m_enc_o          = '0;
   assign enc_busy         = 1'b0;
