@@ -98,6 +98,12 @@ A code slot holds a puncture count ``q`` and a shortening count ``n_short``.
 A shortened bit is neither transmitted nor delivered. A punctured bit is not
 transmitted but is delivered like any other information bit.
 
+Note that in split mode a punctured bit enters with magnitude 0 only in its own
+partition's row state, so the other partitions keep sending their own minima
+and treat its sign as reliable. Puncturing therefore costs much more in split
+mode than in full min-sum mode, and codes that puncture more than a lane or two
+per information block column should be decoded in full min-sum mode.
+
 Bit order on the streams
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -143,7 +149,9 @@ Index Bits      Field
 8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
 ===== ========= =====================================================================
 
-Indices 4 to 7 are reserved and are written as zero. Unused bits are ignored.
+Indices 4 to 7 are reserved: a write there is accepted and ignored. Unused bits
+are ignored. Parameters read as zero after reset, so a bank that was never
+written fails validation.
 A list position with parity block column ``m`` and lane ``l`` is codeword bit
 ``(Kb + m)·Z + l``.
 
@@ -151,7 +159,9 @@ Shift region (region 1)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Index ``i·128 + j`` holds ``s(i,j)`` in bits 6:0, for block row ``i < 6`` and
-block column ``j < 72``. Every shift of the code must be below ``Z``.
+block column ``j < 72``. Every shift of the code must be below ``Z``. A shift of
+``L`` or more is out of range, and a shift from ``Z`` to ``L - 1`` gives
+undefined decoding results.
 
 Generator region (region 2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -162,7 +172,7 @@ from a single information one at lane 0 of block column ``j``: lane ``t`` of
 parity block column ``m`` of that codeword is ``g(j,m)[t]``. An information one
 at lane ``u`` gives the same pattern rotated by ``u`` lanes. Index ``t·16 + w``
 holds, in bit ``b``, the bit ``g(j,m)[t]`` with ``j·6 + m = 32·w + b``, for
-``t < Z`` and ``w < 14``.
+``t < L`` and ``w < 14``. Rows ``t >= Z`` of a code are not used.
 
 Dense-row region (region 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,7 +181,8 @@ Dense row ``f`` is a codeword whose information block columns are zero and
 whose value at the positions F is one at position ``f`` and zero at the others.
 Only its parity block columns are stored. Index ``f·32 + m·4 + w`` holds lanes
 ``32·w`` to ``32·w + 31`` of parity block column ``m`` of dense row ``f``, for
-``f < 8``, ``m < 6`` and ``w < 3``.
+``f < 8``, ``m < 6`` and ``w < 3``. A word whose lanes all lie at or above
+``L`` is out of range, so ``w = 2`` is out of range in the 64-lane build.
 
 Commit validation
 ~~~~~~~~~~~~~~~~~
@@ -193,8 +204,10 @@ Registers
 ---------
 
 All registers are 32 bits wide at 4-byte aligned addresses. Unused bits read as
-zero. An access to an address not in the table gets SLVERR; a read then returns
-zero and a write changes nothing.
+zero. An access to an address not in the table, including an address that is
+not 4-byte aligned, gets SLVERR. Such a read returns zero and such a write
+changes nothing. A read of a write-only register returns zero and a write to a
+read-only register is ignored, both with OKAY.
 
 ======= =================== ====== ==========================================================
 Offset  Name                Access Description
@@ -225,8 +238,9 @@ Offset  Name                Access Description
 0x100   STAT_HIST[0..31]    RO     ``0x100 + 4·n`` counts decoded frames that used ``n`` iterations
 ======= =================== ====== ==========================================================
 
-``ITER_LIMIT`` accepts 1 to 31. A write of 0 is refused with SLVERR, sets
-ERR_STATUS bit 9 and leaves the register unchanged. The interrupt is
+``ITER_LIMIT`` accepts 1 to 31 in bits 4:0, and higher bits are ignored. A
+write whose bits 4:0 are 0 is refused with SLVERR, sets ERR_STATUS bit 9 and
+leaves the register unchanged. The interrupt is
 ``irq_o = |(IRQ_STATUS & IRQ_EN)``, a level that falls when its sources are
 cleared. Statistics counters are 32 bits wide and saturate at their maximum.
 
@@ -291,8 +305,9 @@ Decoded stream
 A decoded job leaves as ``ceil(Kout / 128)`` beats. Information bit ``n``, in
 information order, is TDATA bit ``n mod 128`` of beat ``n div 128``. Bits past
 ``Kout`` in the last beat are zero, and TLAST marks the last beat. A reject job
-leaves as one beat of zero data with TLAST. TUSER carries the job's status on
-every beat of the job.
+leaves as one beat of zero data with TLAST, and its frame gets no length check,
+so ``iters``, ``pass``, ``short``, ``long`` and ``flips`` are all 0. TUSER
+carries the job's status on every beat of the job.
 
 ====== ============ ===============================================================
 Bits   Field        Meaning
@@ -429,9 +444,9 @@ bank drains makes the old bank active again, with its unchanged contents, since
 a busy bank refuses writes.
 
 A ``TAB_DATA`` write to a busy shadow bank, or to an out-of-range location, is
-answered with SLVERR, sets ERR_STATUS bit 4 and writes nothing. A write to a
-bank marks that bank not valid until it is next made active by a commit that
-passes validation.
+answered with SLVERR, sets ERR_STATUS bit 4 and writes nothing. An accepted
+write to a bank marks that bank not valid until it is next made active by a
+commit that passes validation. A refused write leaves the valid bit alone.
 
 Requests that meet
 ------------------

@@ -1,0 +1,76 @@
+# Darjeeling-LDPC build and test entry points
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD_DIR ?= build
+BUILDS := ship p2 z64 m4 m6
+CFG_ship := DJ_CFG_SHIP
+CFG_p2 := DJ_CFG_P2
+CFG_z64 := DJ_CFG_Z64
+CFG_m4 := DJ_CFG_M4
+CFG_m6 := DJ_CFG_M6
+
+RTL_FILES := $(shell cat rtl/dj_ldpc.f)
+LINT_TOP := dv/lint/dj_build_top.sv
+PYTHON ?= python3
+
+# SYNCASYNCNET: assertions sample rst_ni in disable iff, and dj_regs gates its ready outputs
+# with the synchronized reset so that nothing is ready while the block is in reset
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module dj_build_top
+
+.PHONY: all lint elab test test-shift test-model accuracy cases syn-part mutants mutants-ci clean
+
+all: lint elab test
+
+lint:
+	@fail=0; for b in $(BUILDS); do \
+	  cfg=$$(eval echo \$${CFG_$$b}); \
+	  if $(VERILATOR_LINT) +define+DJ_BUILD_CFG=$$cfg $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/lint-verilator-$$b.log 2>&1; \
+	  then echo "CHECK lint-verilator-$$b PASS"; \
+	  else echo "CHECK lint-verilator-$$b FAIL"; cat $(BUILD_DIR)/lint-verilator-$$b.log | head -40; fail=1; fi; \
+	  if slang --top dj_build_top -DDJ_BUILD_CFG=$$cfg $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/lint-slang-$$b.log 2>&1 \
+	     && ! grep -q "warning:" $(BUILD_DIR)/lint-slang-$$b.log; \
+	  then echo "CHECK lint-slang-$$b PASS"; \
+	  else echo "CHECK lint-slang-$$b FAIL"; head -40 $(BUILD_DIR)/lint-slang-$$b.log; fail=1; fi; \
+	done; exit $$fail
+
+elab:
+	@fail=0; for b in $(BUILDS); do \
+	  cfg=$$(eval echo \$${CFG_$$b}); \
+	  if syn/elab.sh $(BUILD_DIR)/elab/$$b $$cfg > $(BUILD_DIR)/elab-$$b.log 2>&1; \
+	  then echo "CHECK elab-$$b PASS"; \
+	  else echo "CHECK elab-$$b FAIL"; tail -40 $(BUILD_DIR)/elab-$$b.log; fail=1; fi; \
+	done; exit $$fail
+
+test: test-shift test-model test-top
+
+test-shift:
+	@dv/unit/shift/run.sh $(BUILD_DIR)/shift
+
+test-model:
+	@if $(PYTHON) dv/model/selftest.py > $(BUILD_DIR)/model-selftest.log 2>&1; \
+	then echo "CHECK model-selftest PASS"; \
+	else echo "CHECK model-selftest FAIL"; tail -40 $(BUILD_DIR)/model-selftest.log; exit 1; fi
+
+accuracy:
+	$(PYTHON) dv/model/dj_accuracy.py --jobs $$(nproc)
+
+cases:
+	$(PYTHON) dv/model/dj_codes.py --out dv/tests/cases
+
+syn-part:
+	syn/syn_part.sh $(BUILD_DIR)/syn-part
+
+mutants:
+	dv/mutants/run.sh $(BUILD_DIR)/mutants all
+
+mutants-ci:
+	@dv/mutants/run.sh $(BUILD_DIR)/mutants ci
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+$(shell mkdir -p $(BUILD_DIR))
+
+include dv/tb/tb.mk

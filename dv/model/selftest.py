@@ -1,0 +1,271 @@
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import dj_model  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "tests", "cases")
+
+
+def reference_decode(code, lam, parts, msg_w, k, full, limit, early):
+    """Edge-by-edge decoder written straight from the decoding rules, for cross-checking."""
+    z, nb, mb = code.z, code.nb, code.mb
+    top = dj_model.msg_max(msg_w)
+    lam = [int(v) for v in lam]
+    for bit in np.flatnonzero(code.short):
+        lam[bit] = top
+    rows = []
+    for i in range(mb):
+        for r in range(z):
+            rows.append([(j, j * z + (r + int(code.shifts[i, j])) % z) for j in range(nb)])
+    edges_of = [[] for _ in range(code.n)]
+    for row, edges in enumerate(rows):
+        for j, bit in edges:
+            edges_of[bit].append((row, j))
+
+    beta = {}
+    state = None
+    for it in range(1, limit + 1):
+        alpha = {}
+        for row, edges in enumerate(rows):
+            for j, bit in edges:
+                if it == 1:
+                    alpha[(row, j)] = 0
+                    continue
+                parts_state, global_state = state[row]
+                sign = 0
+                for _, _, _, part_sign in parts_state:
+                    sign ^= part_sign
+                sign ^= int(beta[(row, j)] < 0)
+                if full:
+                    gmin1, gmin2, gidx = global_state
+                    mag = gmin2 if j == gidx else gmin1
+                else:
+                    pmin1, pmin2, pidx, _ = parts_state[j % parts]
+                    mag = pmin2 if j // parts == pidx else pmin1
+                mag = (mag * k + 4) // 8
+                alpha[(row, j)] = -mag if sign else mag
+        app = [lam[bit] + sum(alpha[edge] for edge in edges_of[bit]) for bit in range(code.n)]
+        hd = [int(value < 0) for value in app]
+        for bit in np.flatnonzero(code.short):
+            hd[bit] = 0
+        for row, edges in enumerate(rows):
+            for j, bit in edges:
+                value = max(-top, min(top, app[bit] - alpha[(row, j)]))
+                beta[(row, j)] = top if code.short[bit] else value
+
+        state = []
+        for row, edges in enumerate(rows):
+            parts_state = []
+            for p in range(parts):
+                mine = [(j // parts, abs(beta[(row, j)]), beta[(row, j)] < 0) for j, _ in edges if j % parts == p]
+                pmin1 = min(m for _, m, _ in mine)
+                pidx = next(c for c, m, _ in mine if m == pmin1)
+                pmin2 = min(m for c, m, _ in mine if c != pidx)
+                psign = 0
+                for _, _, s in mine:
+                    psign ^= int(s)
+                parts_state.append((pmin1, pmin2, pidx, psign))
+            mags = [(j, abs(beta[(row, j)])) for j, _ in edges]
+            gmin1 = min(m for _, m in mags)
+            gidx = next(j for j, m in mags if m == gmin1)
+            gmin2 = min(m for j, m in mags if j != gidx)
+            state.append((parts_state, (gmin1, gmin2, gidx)))
+
+        ok = all(sum(hd[bit] for _, bit in edges) % 2 == 0 for edges in rows)
+        if (early and ok) or it == limit:
+            return np.array(hd, np.uint8), it, ok
+
+
+passed = 0
+
+
+def check(condition, text):
+    global passed
+    if not condition:
+        raise AssertionError(text)
+    passed += 1
+
+
+def test_hex():
+    rng = np.random.default_rng(1)
+    for nbits in (1, 4, 5, 127, 128, 1669):
+        bits = rng.integers(0, 2, nbits, dtype=np.uint8)
+        text = dj_model.bits_to_hex(bits)
+        check(len(text) == -(-nbits // 4), "hex length")
+        check(int(text, 16) == sum(int(b) << n for n, b in enumerate(bits)), "hex value")
+        check(np.array_equal(dj_model.hex_to_bits(text, nbits), bits), "hex round trip")
+    llrs = dj_model.hex_to_llrs("80" + "7f" + "01" + "ff", 4)
+    check(list(llrs) == [-1, 1, 127, -128], "llr byte order")
+
+
+def test_requantize():
+    for msg_w in (4, 5, 6):
+        top = dj_model.msg_max(msg_w)
+        for shift in range(8):
+            half = (1 << (shift - 1)) if shift else 0
+            for x in range(-128, 128):
+                expect = max(-top, min(top, (x + half) // (1 << shift)))
+                got = int(dj_model.requantize(np.array([x]), shift, msg_w)[0])
+                check(got == expect, "requantize x=%d s=%d w=%d" % (x, shift, msg_w))
+
+
+def test_decoder(name, overrides, noise, parts_list=(2, 4), widths=(4, 5, 6)):
+    frames = len(noise)
+    case = dj_model.load_case(CASES, name)
+    code = dj_model.code_from_case(case, overrides, parts=1)
+    rng = np.random.default_rng(11)
+    info = rng.integers(0, 2, (frames, code.kout), dtype=np.uint8)
+    words = code.encode(info)
+    runs = 0
+    for parts in parts_list:
+        if code.nb < 2 * parts:
+            continue
+        for msg_w in widths:
+            top = dj_model.msg_max(msg_w)
+            lam = np.clip(np.round(top / 2 * (1 - 2 * words.astype(float)) + rng.normal(0, 1, words.shape) * np.array(noise)[:, None] * top / 2),
+                          -top, top).astype(np.int32)
+            lam[:, code.punct] = 0
+            # tied minima inside a part
+            lam[-1, : code.z] = np.where(lam[-1, : code.z] < 0, -2, 2)
+            for full in (False, True):
+                for k in (3, 8):
+                    for early in (False, True):
+                        hd, iters, passed = dj_model.decode(code, lam, parts, msg_w, k, full, 6, early)
+                        for f in range(frames):
+                            rhd, rit, rok = reference_decode(code, lam[f], parts, msg_w, k, full, 6, early)
+                            tag = "%s P=%d W=%d full=%d k=%d et=%d frame %d" % (name, parts, msg_w, full, k, early, f)
+                            check(np.array_equal(hd[f], rhd), "hard decisions differ: " + tag)
+                            check(iters[f] == rit and passed[f] == rok, "iterations or pass differ: " + tag)
+                            check(passed[f] == code.syndrome_ok(hd[f]), "pass is not H·c = 0: " + tag)
+                            runs += 1
+    return runs
+
+
+def test_codes():
+    for name in sorted(os.listdir(CASES)):
+        if not name.endswith(".json"):
+            continue
+        case = dj_model.load_case(CASES, name[:-5])
+        code = dj_model.code_from_case(case, parts=1)
+        rng = np.random.default_rng(5)
+        info = rng.integers(0, 2, (8, code.kout), dtype=np.uint8)
+        words = code.encode(info)
+        for c, u in zip(words, info):
+            check(code.syndrome_ok(c), name + ": encoder output fails H·c = 0")
+            check(np.array_equal(c[code.info_positions], u), name + ": encoder not systematic")
+        top = 15
+        lam = top * (1 - 2 * words.astype(np.int32))
+        for parts in (2, 4):
+            if code.nb >= 2 * parts:
+                hd, iters, passed = dj_model.decode(code, lam, parts, 5, case["k_split"], False, 8, True)
+                check((iters == 1).all() and passed.all() and np.array_equal(hd, words), name + ": noiseless decode")
+
+
+def test_block():
+    block = dj_model.Block(80, 4, 5)
+    case = dj_model.load_case(CASES, "s8")
+    check(block.push(0x00010000) is True, "push to an empty slot is a reject")
+    check(not block.commit(0), "commit of a never written bank")
+    for region, index, data in dj_model.image_words(case):
+        check(block.tab_write(0, region, index, data), "image write")
+    check(not block.tab_write(0, 4, 0, 0), "region 4 is out of range")
+    check(not block.tab_write(0, 1, 72, 0), "shift column 72 is out of range")
+    check(not block.tab_write(0, 2, 80 * 16, 0), "generator row at the lane count is out of range")
+    check(not block.tab_write(0, 3, 3, 0), "dense word 3 is out of range")
+    check(not block.tab_write(0, 1, 5, 80), "shift of the lane count is out of range")
+    check(block.tab_write(0, 1, 5, case["shifts"][0][5]), "shift rewritten")
+    narrow = dj_model.Block(64, 4, 5)
+    check(not narrow.tab_write(0, 3, 2, 0) and narrow.tab_write(0, 3, 1, 0), "dense word 2 at 64 lanes")
+    check(block.commit(0), "commit of a loaded bank")
+    check(block.push(0x0002_0000) is False, "push to a loaded slot")
+    job, user, bits = block.frame(np.zeros(64, np.int32))
+    check(job.reject and user == dj_model.cpl_word(reject=True, tag=1) and bits.size == 0, "reject job result")
+    job, user, bits = block.frame(np.zeros(64, np.int32))
+    check(not job.reject and (user >> 8) & 1 == 1, "short frame flag")
+    check(block.tab_write(0, 0, 4, 0), "write to the idle shadow")
+    block.done(1)
+    block.done(2)
+    check(block.slots[0][1].refs == 0, "bank released")
+
+    # the old bank, now the shadow, accepts writes until it is bound
+    for region, index, data in dj_model.image_words(case, {"k_split": 3}):
+        check(block.tab_write(0, region, index, data), "shadow write")
+    check(block.commit(0), "second commit")
+    check(block.push(0x0003_0008) is False, "push bound to the second bank")
+    check(block.commit(0), "commit back while bound")
+    check(not block.tab_write(0, 0, 0, 0), "write to a busy shadow")
+    code = block.slots[0][0].code
+    word = code.encode(np.zeros(code.kout, np.uint8))
+    llrs = np.where(word[code.tx_positions] == 0, 60, -60)
+    llrs = np.concatenate([llrs, np.zeros(-len(llrs) % 64, np.int64)])
+    job, user, bits = block.frame(llrs)
+    check(job.bank.code.k_split == 3 and job.limit == 1, "job bound at push")
+    check(user & 0x1F == 1 and (user >> 6) & 1 == 1 and bits.size == code.kout, "clean frame result")
+    block.done(3)
+    check(block.tab_write(0, 0, 0, 0), "write after the job left")
+    check(not block.set_limit(0) and block.set_limit(31), "limit register")
+    block.push(0x0004_0000)
+    job, user, bits = block.frame(np.zeros(64, np.int32))
+    check((user >> 8) & 1 == 1 and user & 0x1F == 31, "short all-zero frame runs to the limit")
+
+
+def test_server():
+    lines = ["reset", "image s8", "limit 5"]
+    case = dj_model.load_case(CASES, "s8")
+    writes = dj_model.image_words(case)
+    lines += ["tab 2 %d %d %08x" % w for w in writes]
+    lines += ["commit 2", "encode 2 7", "push 00070402", "quit"]
+    proc = subprocess.run(
+        [sys.executable, os.path.join(HERE, "dj_server.py"), "--cases", CASES],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, timeout=60, check=True)
+    reply = proc.stdout.splitlines()
+    check(reply[0] == "ok" and reply[1] == str(len(writes)), "server image header")
+    rest = reply[2 + len(writes) :]
+    check(rest[0] == "ok" and all(r == "ok" for r in rest[1 : 2 + len(writes)]), "server writes")
+    cw = rest[2 + len(writes)].split()
+    check(cw[0] == "cw" and rest[3 + len(writes)] == "ok 0", "server encode and push")
+    tx = dj_model.hex_to_bits(cw[4], int(cw[3]))
+    llrs = np.where(tx == 0, 40, -40)
+    llrs = np.concatenate([llrs, np.zeros(-len(llrs) % 64, np.int64)])
+    text = bytes(int(v) & 0xFF for v in llrs[::-1]).hex()
+    proc = subprocess.run(
+        [sys.executable, os.path.join(HERE, "dj_server.py"), "--cases", CASES],
+        input="\n".join(lines[:-1] + ["frame %d %s" % (len(llrs), text), "done 7", "quit"]) + "\n",
+        capture_output=True, text=True, timeout=60, check=True)
+    exp = proc.stdout.splitlines()[-2].split()
+    check(exp[0] == "exp" and exp[1] == "7" and exp[3] == cw[1] and exp[4] == cw[2], "server frame " + " ".join(exp))
+    check(int(exp[2], 16) == dj_model.cpl_word(1, True, tag=7), "server status")
+    check(proc.stdout.splitlines()[-1] == "ok", "server done")
+
+
+def main():
+    try:
+        run_all()
+    except AssertionError as error:
+        print("selftest failure: %s" % error)
+        print("selftest: %d passed, 1 failed" % passed)
+        return 1
+    print("selftest: %d passed, 0 failed" % passed)
+    return 0
+
+
+def run_all():
+    test_hex()
+    test_requantize()
+    test_codes()
+    test_block()
+    test_server()
+    runs = test_decoder("s8", {}, (0.3, 0.5, 0.7, 0.9))
+    runs += test_decoder("s8", {"n_short": 20, "q": 3}, (0.3, 0.6))
+    runs += test_decoder("s4", {}, (0.4, 0.8), parts_list=(2,))
+    runs += test_decoder("c1920", {"n_short": 300, "q": 1}, (0.35, 0.5), widths=(5,))
+    print("selftest: %d decoded frames compared with the edge-by-edge decoder" % runs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
