@@ -188,17 +188,25 @@ module dj_out
   logic     [   NFIX_W-1:0] nfix_q;
   dj_fpos_t [ NFIX_MAX-1:0] fpos_q;
   logic     [HD_ADDR_W-1:0] base_q;
+  logic                     shape_clk;
 
-  always_ff @(posedge clk_i) begin
-    if (start_decode) begin
-      z_q       <= head_code.z;
-      kept_q    <= head_code.z - head_code.n_punct;
-      kb_q      <= head_code.nb - NB_W'(head_code.mb);
-      kb_last_q <= head_code.nb - NB_W'(head_code.mb) - 1'b1;
-      nfix_q    <= head_code.n_fix;
-      fpos_q    <= head_code.fpos;
-      base_q    <= HD_ADDR_W'(head_buf) * HD_ADDR_W'(SLOTS);
-    end
+  dj_clkgate #(
+      .BITS(2 * Z_W + 2 * NB_W + NFIX_W + NFIX_MAX * $bits(dj_fpos_t) + HD_ADDR_W)
+  ) u_shape_gate (
+      .clk_i    (clk_i),
+      .en_i     (start_decode),
+      .test_en_i(1'b0),
+      .clk_o    (shape_clk)
+  );
+
+  always_ff @(posedge shape_clk) begin
+    z_q       <= head_code.z;
+    kept_q    <= head_code.z - head_code.n_punct;
+    kb_q      <= head_code.nb - NB_W'(head_code.mb);
+    kb_last_q <= head_code.nb - NB_W'(head_code.mb) - 1'b1;
+    nfix_q    <= head_code.n_fix;
+    fpos_q    <= head_code.fpos;
+    base_q    <= HD_ADDR_W'(head_buf) * HD_ADDR_W'(SLOTS);
   end
 
   // column walk
@@ -338,7 +346,7 @@ module dj_out
   logic [  LANES-1:0] w_bits;
   logic               w_word_clk;
 
-  // the macro read time leaves no room for the rotate, so the word is registered first
+  // the macro read time leaves no room for the lane shift, so the word is registered first
   dj_clkgate #(
       .BITS(LANES)
   ) u_word_gate (
