@@ -1,0 +1,899 @@
+class dj_tests;
+  dj_env env;
+  dj_axil_host host;
+  dj_scoreboard sb;
+
+  function new(dj_env env_in);
+    env = env_in;
+    host = env.host;
+    sb = env.sb;
+  endfunction
+
+  function int parts();
+    return int'(env.cfg.parts);
+  endfunction
+
+  function bit long_code_fits();
+    return env.cfg.lanes >= 73;
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "regs": t_regs();
+      "regs_ro_wo": t_regs_ro_wo();
+      "clean": t_clean();
+      "random": t_random();
+      "b2b": t_b2b();
+      "sq_full": t_sq_full();
+      "cq_full": t_cq_full();
+      "reject": t_reject();
+      "commit_busy": t_commit_busy();
+      "tab_range": t_tab_range();
+      "commit_invalid": t_commit_invalid();
+      "commit_twice": t_commit_twice();
+      "zero_llr": t_zero_llr();
+      "tied": t_tied();
+      "interleave": t_interleave();
+      "out_stall": t_out_stall();
+      "reset_queued": t_reset_queued();
+      "reset_traffic": t_reset_traffic();
+      "reset_first": t_reset_first();
+      "et_shift": t_et_shift();
+      "small_code": t_small_code();
+      "z_codes": t_z_codes();
+      "shortened": t_shortened();
+      "limits": t_limits();
+      "puncture": t_puncture();
+      "short_long": t_short_long();
+      "enc_idle": t_enc_idle();
+      "stats": t_stats();
+      "throughput": t_throughput(0);
+      "throughput_full": t_throughput(1);
+      "throughput_long": t_throughput_long();
+      "activity": t_activity();
+      "full_mode": t_full_mode();
+      default: tb_fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // random traffic on the loaded slots
+  task automatic traffic(int count, int slots[$], real snrs[$], int et_choice, bit random_mode,
+                         int gap_percent, int outstanding = 8, bit random_cpl = 0,
+                         bit random_limit = 1);
+    for (int n = 0; n < count; n++) begin
+      int slot;
+      real snr;
+      bit et;
+      int mode;
+      int limit;
+      bit cpl;
+      dj_frame frame;
+      env.throttle(outstanding);
+      slot = slots[urange(0, slots.size() - 1)];
+      snr = snrs[urange(0, snrs.size() - 1)];
+      et = (et_choice == 2) ? chance(50) : et_choice[0];
+      mode = random_mode ? urange(0, 2) : 0;
+      limit = random_limit ? (chance(30) ? 0 : urange(1, 12)) : 0;
+      cpl = random_cpl && chance(50);
+      frame = env.encoded_frame(slot, snr);
+      env.job_with_frame(env.desc(slot, limit, mode, et, cpl), frame, gap_percent);
+    end
+  endtask
+
+  task automatic finish_traffic(int timeout = 400000);
+    env.wait_done(timeout);
+    if (env.cq.enabled) begin
+      env.cq.enabled = 0;
+      env.wait_cycles(60);
+      env.drain_cq();
+    end
+    env.check_idle();
+  endtask
+
+  // reset values and register access
+  task automatic t_regs();
+    logic [31:0] build;
+    logic [31:0] unmapped[$];
+    int limits[3] = '{31, 1, 17};
+    bit error;
+    build = {8'h0, 4'(env.cfg.codes), 4'(env.cfg.hd_bufs), 4'(env.cfg.msg_w), 4'(env.cfg.parts),
+             8'(env.cfg.lanes)};
+    host.read_expect(REG_ID, DJ_ID, '1, "ID");
+    host.read_expect(REG_BUILD, build, '1, "BUILD");
+    host.read_expect(REG_STATUS, 32'h1, '1, "STATUS");
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS");
+    host.read_expect(REG_IRQ_EN, 0, '1, "IRQ_EN");
+    host.read_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
+    host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT");
+    host.read_expect(REG_Q_STATUS, 0, '1, "Q_STATUS");
+    host.read_expect(REG_CQ_HEAD0, 0, '1, "CQ_HEAD0");
+    host.read_expect(REG_CQ_HEAD1, 0, '1, "CQ_HEAD1");
+    host.read_expect(REG_TAB_STATUS, 0, '1, "TAB_STATUS");
+    host.read_expect(REG_STAT_FRAMES, 0, '1, "STAT_FRAMES");
+    host.read_expect(REG_STAT_FAILS, 0, '1, "STAT_FAILS");
+    host.read_expect(REG_STAT_REJECTS, 0, '1, "STAT_REJECTS");
+    host.read_expect(REG_STAT_CORRECTED, 0, '1, "STAT_CORRECTED");
+    for (int n = 0; n < 32; n++) begin
+      host.read_expect(REG_STAT_HIST + 12'(4 * n), 0, '1, $sformatf("STAT_HIST[%0d]", n));
+    end
+    if (env.vif.irq !== 1'b0) tb_fail("irq high after reset");
+
+    // read-write fields
+    host.write_expect(REG_IRQ_EN, '1, RESP_OKAY, "IRQ_EN");
+    host.read_expect(REG_IRQ_EN, 32'h0001_03ff, '1, "IRQ_EN all ones");
+    host.write_expect(REG_IRQ_EN, 0, RESP_OKAY, "IRQ_EN");
+    host.read_expect(REG_IRQ_EN, 0, '1, "IRQ_EN zero");
+    host.write_expect(REG_TAB_ADDR, '1, RESP_OKAY, "TAB_ADDR");
+    host.read_expect(REG_TAB_ADDR, 32'h0007_7fff, '1, "TAB_ADDR all ones");
+    host.write_expect(REG_TAB_ADDR, 32'h0003_2abc, RESP_OKAY, "TAB_ADDR");
+    host.read_expect(REG_TAB_ADDR, 32'h0003_2abc, '1, "TAB_ADDR pattern");
+
+    // iteration limit, 0 refused
+    foreach (limits[n]) begin
+      int value;
+      value = limits[n];
+      error = env.model.limit(value);
+      if (error) tb_fail($sformatf("model refused ITER_LIMIT %0d", value));
+      host.write_expect(REG_ITER_LIMIT, value, RESP_OKAY, "ITER_LIMIT");
+      host.read_expect(REG_ITER_LIMIT, value, '1, "ITER_LIMIT");
+    end
+    error = env.model.limit(0);
+    host.write_expect(REG_ITER_LIMIT, 0, error ? RESP_SLVERR : RESP_OKAY, "ITER_LIMIT 0");
+    if (!error) tb_fail("model accepted ITER_LIMIT 0");
+    host.read_expect(REG_ITER_LIMIT, 17, '1, "ITER_LIMIT after a refused 0");
+    host.read_expect(REG_ERR, 32'h200, '1, "ERR_STATUS after ITER_LIMIT 0");
+    host.read_expect(REG_IRQ_STATUS, 32'h200, '1, "IRQ_STATUS after ITER_LIMIT 0");
+    if (env.vif.irq !== 1'b0) tb_fail("irq high with IRQ_EN clear");
+
+    // interrupt level
+    host.write_expect(REG_IRQ_EN, 32'h200, RESP_OKAY, "IRQ_EN");
+    env.wait_cycles(2);
+    if (env.vif.irq !== 1'b1) tb_fail("irq low with ERR_STATUS bit 9 enabled");
+    host.write_expect(REG_ERR, 32'h200, RESP_OKAY, "ERR_STATUS clear");
+    env.wait_cycles(2);
+    if (env.vif.irq !== 1'b0) tb_fail("irq still high after ERR_STATUS bit 9 was cleared");
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after clear");
+
+    // pop of an empty completion queue
+    host.write_expect(REG_CQ_POP, 0, RESP_SLVERR, "CQ_POP on empty");
+    host.read_expect(REG_ERR, 32'h40, '1, "ERR_STATUS after empty pop");
+    host.read_expect(REG_Q_STATUS, 0, '1, "Q_STATUS after empty pop");
+    host.write_expect(REG_ERR, 32'h40, RESP_OKAY, "ERR_STATUS clear");
+    host.write_expect(REG_IRQ_EN, 0, RESP_OKAY, "IRQ_EN");
+
+    // unmapped addresses
+    unmapped = '{32'h034, 32'h038, 32'h03c, 32'h050, 32'h07c, 32'h090, 32'h0fc, 32'h180, 32'h200,
+                 32'h800, 32'hffc};
+    foreach (unmapped[n]) begin
+      logic [31:0] data;
+      dj_axil_resp_e resp;
+      host.read(unmapped[n][11:0], data, resp);
+      if (resp != RESP_SLVERR || data != 0) begin
+        tb_fail($sformatf("read of unmapped 0x%03x: %s data 0x%08x", unmapped[n], resp.name(),
+                          data));
+      end
+      host.write_expect(unmapped[n][11:0], '1, RESP_SLVERR, "unmapped");
+    end
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after unmapped accesses");
+    host.write_expect(REG_CTRL, 1, RESP_OKAY, "CTRL");
+    host.read_expect(REG_STATUS, 32'h1, '1, "STATUS at the end");
+  endtask
+
+  // read of write-only and write of read-only registers
+  task automatic t_regs_ro_wo();
+    logic [AXIL_ADDR_W-1:0] write_only[$];
+    logic [AXIL_ADDR_W-1:0] read_only[$];
+    write_only = '{REG_CTRL, REG_SQ_PUSH, REG_CQ_POP, REG_TAB_DATA, REG_TAB_COMMIT};
+    read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_IRQ_STATUS, REG_Q_STATUS, REG_CQ_HEAD0,
+                  REG_CQ_HEAD1, REG_TAB_STATUS, REG_STAT_FRAMES, REG_STAT_HIST};
+    foreach (write_only[n]) begin
+      host.read_expect(write_only[n], 0, '1, "write-only register");
+    end
+    foreach (read_only[n]) begin
+      logic [31:0] previous;
+      host.read_value(read_only[n], previous);
+      host.write_expect(read_only[n], ~previous, RESP_OKAY, "read-only register");
+      host.read_expect(read_only[n], previous, '1, "read-only register after a write");
+    end
+    host.read_expect(REG_Q_STATUS, 0, '1, "Q_STATUS after reading SQ_PUSH");
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS");
+  endtask
+
+  task automatic t_clean();
+    dj_frame frame;
+    env.load_code(0, env.case_short);
+    env.cq.enabled = 1;
+    sb.cpl_drained = 1;
+    frame = env.encoded_frame(0, 0.0, 1);
+    env.job_with_frame(env.desc(0, 0, 0, 1, 1), frame);
+    frame = env.encoded_frame(0, 0.0, 1);
+    env.job_with_frame(env.desc(0, 8, 1, 0, 1), frame);
+    finish_traffic();
+    if (sb.clean_checks != 2) tb_fail("clean frames not checked");
+    if (sb.codeword_checks < 1) tb_fail("no codeword check ran");
+    if (sb.latency_checks < 1) tb_fail("no latency check ran");
+  endtask
+
+  task automatic t_random();
+    int slots[$];
+    env.load_code(0, env.case_short);
+    slots = '{0};
+    if (long_code_fits()) begin
+      env.load_code(1, env.case_long);
+      slots.push_back(1);
+    end
+    env.cq.enabled = 1;
+    sb.cpl_drained = 1;
+    env.sink.set_mode(SINK_RANDOM);
+    traffic(8, slots, '{4.5, 6.0, 7.5}, 1, 1, 20, 6, 1);
+    traffic(8, slots, '{4.5, 6.0, 7.5}, 0, 1, 0, 6, 1);
+    env.sink.set_mode(SINK_ALWAYS);
+    traffic(8, slots, '{3.0, 5.5, 8.0}, 2, 1, 0, 2, 1);
+    finish_traffic();
+  endtask
+
+  task automatic t_b2b();
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_RANDOM);
+    env.sink.ready_percent = 50;
+    traffic(24, '{0}, '{5.5, 7.0}, 2, 0, 30, 20, 0, 0);
+    env.sink.ready_percent = 90;
+    traffic(12, '{0}, '{5.5, 7.0}, 2, 0, 5, 20, 0, 0);
+    finish_traffic();
+  endtask
+
+  task automatic t_sq_full();
+    dj_job job;
+    logic [31:0] extra;
+    env.load_code(0, env.case_short);
+    for (int n = 0; n < 32; n++) env.push(env.desc(0, urange(1, 4), 0, 1, 0), job);
+    host.read_expect(REG_Q_STATUS, 32, 32'hff, "submission count with 32 queued");
+    extra = env.desc(0, 2, 0, 1, 0);
+    env.push(extra, job, RESP_SLVERR);
+    env.expect_err_bit(0, 1, "a push to a full queue");
+    host.read_expect(REG_Q_STATUS, 32, 32'hff, "submission count after a refused push");
+    for (int n = 0; n < 32; n++) env.send(env.encoded_frame(0, 6.0), (n % 3 == 0) ? 20 : 0);
+
+    // the refused descriptor is retried once there is room
+    env.wait_outputs(1);
+    env.push(extra, job);
+    env.send(env.encoded_frame(0, 6.0));
+    finish_traffic();
+  endtask
+
+  task automatic t_cq_full();
+    logic [31:0] status;
+    dj_job job;
+    env.load_code(0, env.case_short);
+    for (int n = 0; n < 32; n++) begin
+      env.throttle(16);
+      env.job_with_frame(env.desc(0, 2, 0, 1, 1), env.encoded_frame(0, 7.0));
+    end
+    env.wait_done();
+    host.read_expect(REG_Q_STATUS, 32'h2000, 32'hff00, "completion count with 32 posted");
+
+    // the 33rd job waits for room
+    env.job_with_frame(env.desc(0, 2, 0, 1, 1), env.encoded_frame(0, 7.0));
+    env.job_with_frame(env.desc(0, 2, 0, 1, 0), env.encoded_frame(0, 7.0));
+    env.wait_cycles(1500);
+    if (sb.outputs != 32) tb_fail($sformatf("%0d jobs out with a full completion queue", sb.outputs));
+    host.read_expect(REG_Q_STATUS, 32'h2000, 32'hff00, "completion count still 32");
+    env.cq.pop_one();
+    env.wait_outputs(34, 4000);
+    env.drain_cq();
+    host.read_value(REG_Q_STATUS, status);
+    if (status[15:8] != 0) tb_fail("completion queue not empty after draining");
+    env.check_idle();
+  endtask
+
+  // reject jobs between valid ones, every later job checked
+  task automatic t_reject();
+    env.load_code(0, env.case_short);
+    env.cq.enabled = 1;
+    sb.cpl_drained = 1;
+    env.sink.set_mode(SINK_RANDOM);
+    for (int n = 0; n < 24; n++) begin
+      env.throttle(8);
+      case (urange(0, 3))
+        0: env.job_with_frame(env.desc(5, 0, 0, 1, chance(50)),
+                              env.random_frame(64 * urange(1, 40), 100), 20);
+        1: env.job_with_frame(env.desc(0, 0, 3, 1, chance(50)),
+                              env.random_frame(64 * urange(1, 40), 100), 20);
+        default: env.job_with_frame(env.desc(0, 0, 0, 1, chance(50)),
+                                    env.encoded_frame(0, 6.0), 20);
+      endcase
+    end
+    finish_traffic();
+    env.expect_err_bit(1, 1, "reject jobs");
+    if (sb.rejects == 0) tb_fail("no reject job ran");
+  endtask
+
+  // a commit while the old bank is bound, busy and reference counts
+  task automatic t_commit_busy();
+    logic [31:0] status;
+    int refused;
+    bit accepted;
+    tab_word_t word;
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_GATED);
+    for (int n = 0; n < 3; n++) env.job_with_frame(env.desc(0, 3, 0, 1, 0), env.encoded_frame(0, 6.0));
+    env.wait_cycles(600);
+
+    // the shadow is free, so a new version loads and commits
+    env.write_image(0, env.case_short, "llr_shift=2 k_split=5", refused);
+    if (refused != 0) tb_fail("writes to a free shadow refused");
+    env.commit(0, accepted);
+    if (!accepted) tb_fail("commit of a valid shadow refused");
+    env.expect_tab_status(0, 1, "commit with bound jobs");
+    for (int n = 0; n < 2; n++) env.job_with_frame(env.desc(0, 3, 0, 1, 0), env.encoded_frame(0, 6.0));
+
+    // the old bank is busy until its last job leaves
+    word.region = 0;
+    word.index = 3;
+    word.data = 0;
+    env.write_words(0, '{word}, refused);
+    if (refused != 1) tb_fail("model accepted a write to a busy shadow");
+    env.expect_err_bit(4, 1, "a write to a busy shadow");
+    env.sink.allowed_jobs = 2;
+    env.wait_outputs(2);
+    env.wait_cycles(30);
+    env.write_words(0, '{word}, refused);
+    if (refused != 1) tb_fail("model accepted a write while one bound job remains");
+    host.read_expect(REG_TAB_STATUS, 32'h4, 32'h4, "shadow busy with one bound job left");
+    env.sink.allowed_jobs = 1;
+    env.wait_outputs(3);
+    env.wait_cycles(30);
+    host.read_expect(REG_TAB_STATUS, 32'h0, 32'h4, "shadow free after its jobs left");
+    env.write_words(0, '{word}, refused);
+    if (refused != 0) tb_fail("model refused a write to a free shadow");
+    env.sink.set_mode(SINK_ALWAYS);
+    finish_traffic();
+  endtask
+
+  // table writes out of range, including the index increment past the end
+  task automatic t_tab_range();
+    tab_word_t words[$];
+    int refused;
+    int total;
+    int unsigned addresses[$];
+    env.load_code(0, env.case_short);
+    addresses = '{0 << 12 | 16, 0 << 12 | 4095, 1 << 12 | 72, 1 << 12 | 127, 1 << 12 | 768,
+                  2 << 12 | 14, 2 << 12 | 15, 2 << 12 | 80 * 16, 3 << 12 | 3, 3 << 12 | 256,
+                  4 << 12 | 0, 5 << 12 | 1, 7 << 12 | 0};
+    total = 0;
+    foreach (addresses[n]) begin
+      tab_word_t word;
+      word.region = addresses[n] >> 12;
+      word.index = addresses[n] & 32'hfff;
+      word.data = $urandom;
+      env.write_words(1, '{word}, refused);
+      total += refused;
+    end
+    if (total < 10) tb_fail($sformatf("model refused only %0d of the out-of-range writes", total));
+    env.expect_err_bit(4, 1, "out-of-range table writes");
+
+    // the index increments across the end of the list
+    words.delete();
+    for (int n = 13; n < 18; n++) begin
+      tab_word_t word;
+      word.region = 0;
+      word.index = n;
+      word.data = 0;
+      words.push_back(word);
+    end
+    env.write_words(1, words, refused);
+    if (refused == 0) tb_fail("model accepted writes past the end of the parameter region");
+
+    // slot 0 still decodes with its active bank
+    env.job_with_frame(env.desc(0), env.encoded_frame(0, 6.0));
+    finish_traffic();
+  endtask
+
+  // commit validation, the active bank kept
+  task automatic t_commit_invalid();
+    string bad[$];
+    int lanes;
+    lanes = int'(env.cfg.lanes);
+    env.load_code(0, env.case_short);
+    bad = '{$sformatf("nb=%0d", 2 * parts() - 1), "nb=73", "z=1", $sformatf("z=%0d", lanes + 1),
+            "mb=0", "mb=7", "k_split=0", "k_split=9", "k_full=0", "k_full=9", "q=64", "nfix=9",
+            "n_short=1664"};
+    if (lanes < 73) bad.push_back("z=73");
+    foreach (bad[n]) begin
+      int refused;
+      bit accepted;
+      env.write_image(0, env.case_short, bad[n], refused, 1);
+      env.commit(0, accepted);
+      if (accepted) tb_fail($sformatf("model accepted a commit with %s", bad[n]));
+      env.expect_err_bit(5, 1, {"a commit with ", bad[n]});
+      env.clear_err();
+      env.expect_tab_status(0, 0, "active bank kept");
+      env.job_with_frame(env.desc(0, 3), env.encoded_frame(0, 6.5));
+      env.wait_done();
+    end
+
+    // the smallest legal block column count commits
+    env.load_code(2, env.smallest_case());
+    env.job_with_frame(env.desc(2, 4), env.encoded_frame(2, 6.0));
+    finish_traffic();
+  endtask
+
+  // a second commit previous the old bank drains makes it active again
+  task automatic t_commit_twice();
+    bit accepted;
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_GATED);
+    for (int n = 0; n < 2; n++) env.job_with_frame(env.desc(0, 4, 0, 1), env.encoded_frame(0, 6.0));
+    env.load_code(0, env.case_short, "llr_shift=1 k_split=7 k_full=6");
+    env.expect_tab_status(0, 1, "after the first commit");
+    for (int n = 0; n < 2; n++) env.job_with_frame(env.desc(0, 4, 0, 1), env.encoded_frame(0, 6.0));
+    env.commit(0, accepted);
+    if (!accepted) tb_fail("second commit previous the old bank drained refused");
+    env.expect_tab_status(0, 1, "after the second commit");
+    for (int n = 0; n < 2; n++) env.job_with_frame(env.desc(0, 4, 0, 1), env.encoded_frame(0, 6.0));
+    env.wait_cycles(300);
+    env.sink.set_mode(SINK_ALWAYS);
+    finish_traffic();
+  endtask
+
+  task automatic t_zero_llr();
+    dj_code_info code;
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+    env.job_with_frame(env.desc(0, 0, 0, 1), env.constant_frame(code.t, 0));
+    env.job_with_frame(env.desc(0, 5, 0, 0), env.constant_frame(code.t, 0));
+    env.job_with_frame(env.desc(0, 5, 2, 0), env.constant_frame(code.t, 0));
+    if (long_code_fits()) begin
+      env.load_code(1, env.case_long);
+      env.job_with_frame(env.desc(1, 3, 0, 1), env.constant_frame(env.code_of(1).t, 0));
+    end
+    finish_traffic();
+  endtask
+
+  // magnitudes from a small set, so minima tie inside a partition
+  task automatic t_tied();
+    dj_code_info code;
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+    for (int n = 0; n < 12; n++) begin
+      dj_frame frame;
+      int magnitude;
+      magnitude = urange(1, 3) * (1 << code.llr_shift);
+      frame = env.constant_frame(code.t, magnitude);
+      foreach (frame.llr[m]) begin
+        if (chance(12)) frame.llr[m] = byte'(-magnitude);
+        if (chance(5)) frame.llr[m] = byte'(2 * magnitude);
+      end
+      frame.kind = "tied magnitudes";
+      env.job_with_frame(env.desc(0, urange(2, 10), (n % 2) + 1, n % 3 != 0), frame);
+    end
+    finish_traffic();
+  endtask
+
+  // one frame ends at iteration 1 while its partner runs to the limit
+  task automatic t_interleave();
+    env.load_code(0, env.case_short);
+    for (int n = 0; n < 8; n++) begin
+      int mode;
+      mode = (n < 4) ? 1 : 2;
+      env.job_with_frame(env.desc(0, 20, mode, 1), env.encoded_frame(0, 0.0));
+      env.job_with_frame(env.desc(0, 20, mode, 1), env.encoded_frame(0, 0.0, 1));
+      env.wait_done();
+    end
+    for (int n = 0; n < 6; n++) begin
+      env.job_with_frame(env.desc(0, 12, 0, 1), env.encoded_frame(0, (n % 2 == 1) ? 8.0 : -1.0));
+    end
+    finish_traffic();
+  endtask
+
+  task automatic t_out_stall();
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_LONG_HOLD);
+    env.sink.hold_cycles = 800;
+    env.sink.hold_left = 800;
+    traffic(10, '{0}, '{6.0}, 2, 0, 0, 10, 0, 0);
+    finish_traffic();
+    if (env.sink.stall_cycles < 400) tb_fail("the output was never held for a whole frame");
+  endtask
+
+  // reset with jobs queued, then normal traffic
+  task automatic t_reset_queued();
+    dj_job job;
+    env.load_code(0, env.case_short);
+    for (int n = 0; n < 6; n++) env.push(env.desc(0, 4), job);
+    env.send(env.encoded_frame(0, 6.0));
+    env.send(env.encoded_frame(0, 6.0));
+    env.wait_outputs(1);
+    env.reset_block(3);
+    host.read_expect(REG_Q_STATUS, 0, '1, "Q_STATUS after reset");
+    host.read_expect(REG_TAB_STATUS, 0, '1, "TAB_STATUS after reset");
+    host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT after reset");
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after reset");
+    host.read_expect(REG_STATUS, 1, '1, "STATUS after reset");
+    env.wait_cycles(500);
+    if (sb.outputs != 0) tb_fail("output after reset with nothing pushed");
+    env.load_code(0, env.case_short);
+    traffic(4, '{0}, '{6.0}, 1, 0, 0, 4, 0, 0);
+    finish_traffic();
+  endtask
+
+  // reset in mid-frame, the rest of the frame arrives as stray beats
+  task automatic t_reset_traffic();
+    env.load_code(0, env.case_short);
+    for (int round = 0; round < 3; round++) begin
+      dj_frame frame;
+      dj_job job;
+      dj_code_info code;
+      int strays;
+      int cut;
+      code = env.code_of(0);
+      traffic(3, '{0}, '{6.0}, 1, 0, 0, 4, 0, 0);
+      frame = env.encoded_frame(0, 6.0);
+      env.push(env.desc(0, 4), job);
+      env.send(frame, 40);
+      cut = urange(2, code.beats() - 3);
+      while (env.driver.frames.num() != 0 || !env.driver.active || frame.driven.size() == 0
+             || env.driver.beats_taken < cut) begin
+        env.wait_cycles(1);
+      end
+      strays = env.driver.stray_beats;
+      env.reset_block(urange(1, 4));
+      env.load_code(0, env.case_short);
+      env.clear_err();
+      traffic(2, '{0}, '{6.0}, 1, 0, 0, 4, 0, 0);
+      env.wait_done();
+      if (env.driver.stray_beats != strays + 1) tb_fail("the interrupted frame was not finished");
+      env.expect_err_bit(3, 1, "stray beats after reset");
+    end
+    finish_traffic();
+  endtask
+
+  // every port in the first cycle after reset
+  task automatic t_reset_first();
+    dj_job job;
+    logic [31:0] descriptor;
+    bit aw_taken;
+    bit w_taken;
+    dj_frame frame;
+    env.host.lock.get(1);
+    descriptor = env.desc(3, 2, 0, 1, 0);
+
+    // write and encoder input held through reset
+    env.in_reset = 1;
+    env.vif.rst_n = 0;
+    env.driver.on_reset();
+    env.sb.clear();
+    env.vif.axil_req.aw.addr = REG_SQ_PUSH;
+    env.vif.axil_req.aw_valid = 1;
+    env.vif.axil_req.w.data = descriptor;
+    env.vif.axil_req.w.strb = 4'hf;
+    env.vif.axil_req.w_valid = 1;
+    env.vif.axil_req.b_ready = 1;
+    env.vif.s_enc.tvalid = 1;
+    env.vif.s_enc.tdata = '1;
+    env.vif.s_enc.tuser = 0;
+    env.vif.s_enc.tlast = 1;
+    env.vif.m_enc_ready = 1;
+    frame = env.random_frame(64, 50);
+    env.send(frame);
+    env.wait_cycles(4);
+    env.vif.rst_n = 1;
+    env.wait_cycles(2);
+    env.reset_end_cycle = env.vif.cycle;
+    env.in_reset = 0;
+    env.model.reset();
+    env.forget_codes();
+    @(negedge env.vif.clk);
+    aw_taken = env.vif.axil_rsp.aw_ready;
+    w_taken = env.vif.axil_rsp.w_ready;
+    if (!aw_taken || !w_taken) begin
+      tb_fail($sformatf("write not taken in the first cycle after reset (AW ready %0d, W ready %0d)",
+                        aw_taken, w_taken));
+    end
+    @(posedge env.vif.clk);
+    #1;
+    env.vif.axil_req.aw_valid = 0;
+    env.vif.axil_req.w_valid = 0;
+    while (!env.vif.axil_rsp.b_valid) env.wait_cycles(1);
+    if (env.vif.axil_rsp.b_resp != RESP_OKAY) tb_fail("push in the first cycle not OKAY");
+    env.wait_cycles(1);
+    env.vif.axil_req.b_ready = 0;
+    job = new();
+    job.desc = descriptor;
+    job.slot = 3;
+    job.reject = env.model.push(descriptor);
+    if (!job.reject) tb_fail("model took a push to an unloaded slot as valid");
+    sb.job_pushed(job);
+
+    // read in the first cycle after a second reset
+    env.wait_done(2000, "reject job after reset");
+    env.in_reset = 1;
+    env.vif.rst_n = 0;
+    env.vif.axil_req.ar.addr = REG_ID;
+    env.vif.axil_req.ar_valid = 1;
+    env.vif.axil_req.r_ready = 1;
+    env.wait_cycles(3);
+    env.vif.rst_n = 1;
+    env.wait_cycles(2);
+    env.reset_end_cycle = env.vif.cycle;
+    env.in_reset = 0;
+    env.model.reset();
+    env.forget_codes();
+    @(negedge env.vif.clk);
+    if (!env.vif.axil_rsp.ar_ready) tb_fail("read not taken in the first cycle after reset");
+    @(posedge env.vif.clk);
+    #1;
+    env.vif.axil_req.ar_valid = 0;
+    while (!env.vif.axil_rsp.r_valid) env.wait_cycles(1);
+    if (env.vif.axil_rsp.r_data != DJ_ID || env.vif.axil_rsp.r_resp != RESP_OKAY) begin
+      tb_fail("read in the first cycle after reset returned the wrong ID");
+    end
+    env.wait_cycles(1);
+    env.vif.axil_req.r_ready = 0;
+    env.vif.s_enc.tvalid = 0;
+    env.host.lock.put(1);
+    env.load_code(0, env.case_short);
+    env.job_with_frame(env.desc(0), env.encoded_frame(0, 6.0));
+    finish_traffic();
+  endtask
+
+  // early termination and the LLR shift changed between pushes under traffic
+  task automatic t_et_shift();
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_RANDOM);
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] status;
+      int refused;
+      bit accepted;
+      traffic(6, '{0}, '{5.0, 6.5}, 2, 1, 10, 6, 0, 1);
+      host.read_value(REG_TAB_STATUS, status);
+      while (status[2]) begin
+        env.wait_cycles(20);
+        host.read_value(REG_TAB_STATUS, status);
+      end
+      env.write_image(0, env.case_short, $sformatf("llr_shift=%0d", urange(0, 5)), refused);
+      if (refused != 0) tb_fail("table writes refused with the shadow free");
+      env.commit(0, accepted);
+      if (!accepted) tb_fail("commit refused");
+    end
+    traffic(6, '{0}, '{5.0, 6.5}, 2, 1, 10, 6, 0, 1);
+    finish_traffic();
+  endtask
+
+  // smallest legal code and block column counts that P does not divide
+  task automatic t_small_code();
+    env.load_code(0, env.smallest_case());
+    env.load_code(1, "c1920");
+    env.load_code(2, env.case_short, "nb=31");
+    for (int n = 0; n < 12; n++) begin
+      int slot;
+      dj_frame frame;
+      slot = n % 3;
+      frame = (slot == 2) ? env.zero_codeword_frame(env.code_of(slot), 4.0 + real'(n % 4))
+                          : env.encoded_frame(slot, 4.0 + real'(n % 4));
+      env.job_with_frame(env.desc(slot, urange(2, 8), urange(0, 2), chance(50)), frame);
+    end
+    env.job_with_frame(env.desc(0, 3), env.random_frame(env.code_of(0).t, 60));
+    finish_traffic();
+  endtask
+
+  // circulants below the lane count, column weight 4
+  task automatic t_z_codes();
+    int slots[$];
+    env.load_code(0, env.case_short);
+    env.load_code(2, "w4");
+    slots = '{0, 2};
+    if (long_code_fits()) begin
+      env.load_code(1, env.case_long);
+      slots.push_back(1);
+    end
+    if (env.cfg.lanes >= 80) begin
+      env.load_code(3, "z80");
+      slots.push_back(3);
+    end
+    for (int n = 0; n < 3; n++) begin
+      foreach (slots[m]) begin
+        env.job_with_frame(env.desc(slots[m], 0, 0, 1), env.encoded_frame(slots[m], 0.0, 1));
+        env.job_with_frame(env.desc(slots[m], 6, n % 3, 1), env.encoded_frame(slots[m], 6.0));
+      end
+    end
+    finish_traffic();
+  endtask
+
+  // heavy shortening at low SNR
+  task automatic t_shortened();
+    dj_code_info code;
+    int n_short;
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+    n_short = code.kb * code.z - 3 * code.z - 5;
+    env.load_code(1, env.case_short, $sformatf("n_short=%0d", n_short));
+    env.load_code(2, env.case_short, $sformatf("n_short=%0d q=4", n_short / 2));
+    for (int n = 0; n < 10; n++) begin
+      int slot;
+      slot = (n % 2) + 1;
+      env.job_with_frame(env.desc(slot, 10, urange(0, 2), n % 3 == 0),
+                         env.encoded_frame(slot, (n < 5) ? -1.0 : 1.0));
+    end
+    finish_traffic();
+  endtask
+
+  // limits 0 (register), 1 and 31
+  task automatic t_limits();
+    bit error;
+    env.load_code(0, env.case_short);
+    error = env.model.limit(3);
+    host.write_expect(REG_ITER_LIMIT, 3, error ? RESP_SLVERR : RESP_OKAY, "ITER_LIMIT 3");
+    env.job_with_frame(env.desc(0, 0, 0, 0), env.encoded_frame(0, 0.5));
+    env.job_with_frame(env.desc(0, 0, 1, 0), env.encoded_frame(0, 0.5));
+    env.wait_cycles(5);
+    error = env.model.limit(5);
+    host.write_expect(REG_ITER_LIMIT, 5, error ? RESP_SLVERR : RESP_OKAY, "ITER_LIMIT 5");
+    env.job_with_frame(env.desc(0, 0, 0, 0), env.encoded_frame(0, 0.5));
+    for (int n = 0; n < 3; n++) begin
+      env.job_with_frame(env.desc(0, 1, n % 3, 0), env.encoded_frame(0, 0.5));
+      env.job_with_frame(env.desc(0, 31, n % 3, 0), env.encoded_frame(0, 0.5));
+      env.job_with_frame(env.desc(0, 31, n % 3, 1), env.encoded_frame(0, -2.0));
+    end
+    finish_traffic();
+  endtask
+
+  // several punctured lanes per information column, moderate SNR
+  task automatic t_puncture();
+    int passes;
+    env.load_code(0, env.case_short, "q=6");
+    for (int n = 0; n < 10; n++) begin
+      env.job_with_frame(env.desc(0, 12, n % 2 + 1, 1), env.encoded_frame(0, 7.0));
+    end
+    finish_traffic();
+    passes = int'(sb.decoded) - int'(sb.fails);
+    $display("METRIC puncture_pass %0d of %0d", passes, sb.decoded);
+    if (passes < 8) tb_fail($sformatf("only %0d of 10 punctured frames decoded", passes));
+  endtask
+
+  task automatic t_short_long();
+    dj_code_info code;
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+    for (int n = 0; n < 8; n++) begin
+      dj_frame frame;
+      frame = env.encoded_frame(0, 6.0);
+      case (n % 4)
+        0: frame.beats = code.beats() - urange(1, code.beats() - 1);
+        1: frame.beats = code.beats() + urange(1, 5);
+        2: frame.beats = 1;
+        default: frame.beats = 0;
+      endcase
+      env.job_with_frame(env.desc(0, 6, 0, 1), frame, (n % 2 == 1) ? 25 : 0);
+    end
+    finish_traffic();
+    env.expect_err_bit(2, 1, "short and long frames");
+  endtask
+
+  // the encoder is not built, so its streams stay idle
+  task automatic t_enc_idle();
+    env.vif.m_enc_ready = 1;
+    env.vif.s_enc.tuser = 0;
+    env.vif.s_enc.tdata = '1;
+    for (int n = 0; n < 300; n++) begin
+      env.vif.s_enc.tvalid = chance(80);
+      env.vif.s_enc.tlast = chance(10);
+      @(negedge env.vif.clk);
+      if (env.vif.s_enc_ready !== 1'b0) tb_fail("encoder input ready");
+      if (env.vif.m_enc.tvalid !== 1'b0) tb_fail("encoder output valid");
+      @(posedge env.vif.clk);
+      #1;
+    end
+    env.vif.s_enc.tvalid = 0;
+    env.expect_err_bit(7, 0, "encoder input");
+    env.expect_err_bit(8, 0, "encoder input");
+  endtask
+
+  task automatic t_stats();
+    env.load_code(0, env.case_short);
+    env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+    traffic(10, '{0}, '{4.0, 7.0}, 2, 1, 0, 6, 0, 1);
+    finish_traffic();
+    env.check_stats();
+    host.write_expect(REG_CTRL, 1, RESP_OKAY, "CTRL clear");
+    sb.clear_stats();
+    env.check_stats();
+  endtask
+
+  // full mode against split mode on one code
+  task automatic t_full_mode();
+    env.load_code(0, env.case_short);
+    env.load_code(1, env.case_short, "mode=1 k_full=7");
+    for (int n = 0; n < 6; n++) begin
+      dj_frame frame;
+      frame = env.encoded_frame(0, 5.5);
+      env.job_with_frame(env.desc(0, 8, 2, n % 2 == 1), frame);
+      env.wait_done();
+      env.job_with_frame(env.desc(1, 8, 0, n % 2 == 1), env.encoded_frame(1, 5.5));
+    end
+    traffic(8, '{0, 1}, '{5.0, 6.5}, 2, 1, 0, 4, 0, 1);
+    finish_traffic();
+  endtask
+
+  // steady-state cycles per frame, 8 fixed iterations, no backpressure
+  task automatic measure_rate(int slot, int mode, int count, output real rate);
+    longint unsigned first;
+    longint unsigned last;
+    int start;
+    start = sb.first_beat_cycles.size();
+    for (int n = 0; n < count; n++) begin
+      env.throttle(30);
+      env.job_with_frame(env.desc(slot, 8, mode, 0, 0), env.encoded_frame(slot, 3.0));
+    end
+    env.wait_done();
+    first = sb.first_beat_cycles[start+4];
+    last = sb.first_beat_cycles[start+count-1];
+    rate = real'(last - first) / real'(count - 5);
+  endtask
+
+  task automatic t_throughput(bit full);
+    real rate;
+    env.load_code(0, env.case_short);
+    measure_rate(0, full ? 2 : 1, 40, rate);
+    $display("METRIC cycles_per_frame_2048_%s %.2f limit 72", full ? "full" : "split", rate);
+    // the targets are stated for 4 partitions, where a pass of this code is 8 cycles
+    if (parts() == 4 && rate > 72.0) tb_fail($sformatf("%.2f cycles per 2,048-bit frame, target 72", rate));
+    env.check_idle();
+  endtask
+
+  task automatic t_throughput_long();
+    real rate;
+    if (!long_code_fits()) begin
+      $display("METRIC cycles_per_frame_5256 not applicable on %0d lanes", env.cfg.lanes);
+      return;
+    end
+    env.load_code(1, env.case_long);
+    measure_rate(1, 1, 24, rate);
+    $display("METRIC cycles_per_frame_5256_split %.2f limit 160", rate);
+    if (parts() == 4 && rate > 160.0) tb_fail($sformatf("%.2f cycles per 5,256-bit frame, target 160", rate));
+    env.check_idle();
+  endtask
+
+  // activity per frame with early termination against 8 fixed iterations
+  task automatic activity_run(bit et, real snr, int count, output real per_frame,
+                              output real mean_iters);
+    longint start;
+    int unsigned iters_before;
+    int unsigned decoded_before;
+    env.wait_cycles(10);
+    start = dj_act_total();
+    iters_before = sb.iteration_sum;
+    decoded_before = sb.decoded;
+    for (int n = 0; n < count; n++) begin
+      env.throttle(30);
+      env.job_with_frame(env.desc(0, 8, 0, et, 0), env.encoded_frame(0, snr));
+    end
+    env.wait_done();
+    env.wait_cycles(10);
+    per_frame = real'(dj_act_total() - start) / real'(count);
+    mean_iters = real'(sb.iteration_sum - iters_before) / real'(sb.decoded - decoded_before);
+  endtask
+
+  task automatic t_activity();
+    real fixed;
+    real early;
+    real fixed_iters;
+    real early_iters;
+    real ratio;
+    real snr;
+    snr = 7.5;
+    void'($value$plusargs("ACT_SNR=%f", snr));
+    env.load_code(0, env.case_short);
+    activity_run(0, snr, 16, fixed, fixed_iters);
+    activity_run(1, snr, 16, early, early_iters);
+    if (fixed <= 0.0) tb_fail("no activity measured; are the monitors bound?");
+    ratio = early / fixed;
+    $display("METRIC activity_per_frame fixed8 %.0f early %.0f ratio %.3f mean_iters %.2f limit 0.45",
+             fixed, early, ratio, early_iters);
+    if (early_iters > 3.0) begin
+      tb_fail($sformatf("model averages %.2f iterations at %.1f dB, more than 3", early_iters, snr));
+    end
+    if (ratio > 0.45) tb_fail($sformatf("activity ratio %.3f, target 0.45", ratio));
+    env.check_idle();
+  endtask
+endclass
