@@ -499,12 +499,12 @@ Reset
 ``rst_ni`` resets the whole block, which has one clock domain. Assertion takes
 effect at once. Release is synchronized, and the block leaves reset on the
 second rising clock edge after ``rst_ni`` rises. From the next cycle every port
-follows its normal rules, so an AXI4-Lite transfer, a descriptor push and, once
-a descriptor is queued, an LLR beat are accepted in the first cycle after reset
-ends.
+follows its normal rules, so an AXI4-Lite transfer and a descriptor push are
+accepted in the first cycle after reset ends. Reset empties the submission
+queue, so the LLR stream's TREADY stays low until a descriptor has been pushed.
 
 Reset empties both queues, drops every job, frame and result in flight, clears
-ERR_STATUS, IRQ_EN and the statistics, sets ITER_LIMIT to 8, marks both banks of
+ERR_STATUS, IRQ_EN, TAB_ADDR and the statistics, sets ITER_LIMIT to 8, marks both banks of
 every code slot not valid and makes bank 0 active. Table contents are not
 relied on after reset and must be written again. While reset is asserted and
 until it ends, every READY and VALID output is low and ``irq_o`` is low.

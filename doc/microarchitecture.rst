@@ -122,4 +122,5 @@ Every datapath register group sits behind its own ``dj_clkgate`` whose
 cycles of the ``BITS`` of every clock gate that is enabled plus the width of
 every RAM read or write. The testbench measures it by binding a monitor into
 these wrappers, and it checks that none of them is enabled while the block is
-idle.
+idle. Host writes into the code table are not datapath activity, so the idle
+check leaves out the cycles of a host access.

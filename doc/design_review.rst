@@ -1,0 +1,137 @@
+Design review record
+====================
+
+The architecture plan was reviewed before design work by reviewers who had only
+the requirements and the plan. A second review of the plan later added the
+cases S1 and S2. Each row gives the failing case, its severity, the fix taken
+or the reason for none, and the top-level test (``make test``, test name in
+the testbench) or the run that covers it. A test listed in the README's known
+issues does not pass yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - R1
+     - An invalid descriptor is dropped at push, so the next descriptor is
+       paired with its LLR frame and every later job decodes the wrong frame.
+       A push to a full queue that is silently dropped does the same.
+     - serious
+     - An invalid descriptor is queued as a reject job. Its frame is dropped up
+       to TLAST and it completes in order with a reject status. A push to a
+       full queue gets SLVERR and changes nothing.
+     - ``reject``, ``sq_full``
+   * - R2
+     - A lone full-mode job issues its next pass on the syndrome decision while
+       the minimum merge is still running, so α comes from stale row state.
+     - serious
+     - Issue waits for both the decision and the row-state load. The partition
+       asserts that stage R never reads a slot whose load is pending.
+     - assertion in the partition; ``full_mode`` once full mode is built
+   * - R3
+     - Early termination and the LLR shift as live registers make in-flight
+       jobs depend on the timing of a host write.
+     - serious
+     - Early termination is a descriptor bit and the LLR shift a code-slot
+       field, both fixed at push.
+     - ``et_shift``
+   * - R4
+     - A code with fewer block columns than partitions leaves a partition
+       empty, and its stale accumulators enter the syndrome.
+     - serious
+     - A commit refuses ``Nb < 2P``. The model applies the same rule.
+     - ``commit_invalid``, ``small_code``
+   * - R5
+     - A 64-lane code on the 80-lane build leaves lanes 64 to 79 with stale
+       data that enters the syndrome. Block rows beyond ``Mb`` do the same.
+     - serious
+     - Lanes at or above ``Z`` and rows at or above ``Mb`` are masked out of
+       the accumulators, the syndrome and the flip count. Intake writes zeros
+       into unused lanes.
+     - ``z_codes`` (random RAM contents at start)
+   * - R6
+     - Full mode at one added cycle per pass misses 72 cycles per frame.
+     - serious
+     - The minimum merge is pipelined inside the partner's pass, so two active
+       slots have no bubble in either mode.
+     - ``throughput_full`` once full mode is built
+   * - R7
+     - The variable-node stage as one stage does not meet 96 MHz at the slow
+       corner.
+     - minor
+     - The variable-node work is split into stages V1 and V2.
+     - ``make syn-part``
+   * - R8
+     - A shortened bit at full confidence can be overturned by negative check
+       messages.
+     - minor
+     - Shortened bits keep a hard decision of 0 and send ``+M``.
+     - ``shortened``
+   * - R9
+     - An iteration limit of 0 runs until a counter wraps.
+     - minor
+     - A limit of 0 selects ITER_LIMIT (reset 8, range 1 to 31, 0 refused).
+     - ``limits``, ``regs``
+   * - R10
+     - The single-port generator RAM shared with dense rows and host writes
+       slows the encoder below the decoder's rate.
+     - minor
+     - Generator rows feed every engine in one read, dense rows have their own
+       store, and a host write waits for a gap between codewords.
+     - not covered: the encoder is not built
+   * - R11
+     - One scale factor per code runs full mode with the split mode's smaller
+       factor.
+     - minor
+     - Each code slot holds ``k`` for each mode.
+     - ``full_mode`` once full mode is built
+   * - R12
+     - In full mode a slot-only minimum index makes a partition whose local
+       minimum sits at the same column slot as the global one take ``min2``.
+     - minor
+     - Each partition stores a flag for holding the global minimum's column.
+     - ``full_mode`` once full mode is built
+   * - R13
+     - With early termination a long head frame holds its slot while the
+       partner's finished frames fill the hard-decision buffers.
+     - minor
+     - Accepted as a throughput loss under uneven early termination only. The
+       buffer count is a build parameter.
+     - none
+   * - R14
+     - The cell estimate of the plan is low.
+     - minor
+     - Estimate raised.
+     - ``make syn-part``
+   * - R15
+     - Four hard-decision buffers of 18 column slots exceed the 64-word macro.
+     - minor
+     - The RAM wrapper tiles the depth onto the available macros.
+     - ``make syn-part``
+   * - R16
+     - Admission without a gap does not hold at start-up.
+     - minor
+     - Throughput is measured after the first frames.
+     - ``throughput``
+   * - S1
+     - Puncturing the first bits of the information part erases whole block
+       columns. With two erased block columns every check row has two zero
+       inputs, every α stays zero, and decoding never starts.
+     - serious
+     - Puncturing takes the top ``q`` lanes of every information block column,
+       so erasures are spread over all block columns. The code builder checks
+       that peeling recovers them.
+     - ``puncture``
+   * - S2
+     - A reset of the block while the demodulator is halfway through a frame
+       pairs the rest of that frame with the next descriptor, and every later
+       job gets the wrong frame.
+     - serious
+     - TUSER marks the first beat of a frame. Intake opens a frame only on such
+       a beat and drops stray beats, setting an error bit.
+     - ``reset_traffic``
