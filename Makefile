@@ -36,10 +36,13 @@ lint:
 	done; exit $$fail
 
 elab:
-	@fail=0; for b in $(BUILDS); do \
+	@for b in $(BUILDS); do \
 	  cfg=$$(eval echo \$${CFG_$$b}); \
-	  if syn/elab.sh $(BUILD_DIR)/elab/$$b $$cfg > $(BUILD_DIR)/elab-$$b.log 2>&1; \
-	  then echo "CHECK elab-$$b PASS"; \
+	  syn/elab.sh $(BUILD_DIR)/elab/$$b $$cfg > $(BUILD_DIR)/elab-$$b.log 2>&1 & \
+	  eval pid_$$b=$$!; \
+	done; \
+	fail=0; for b in $(BUILDS); do \
+	  if wait $$(eval echo \$$pid_$$b); then echo "CHECK elab-$$b PASS"; \
 	  else echo "CHECK elab-$$b FAIL"; tail -40 $(BUILD_DIR)/elab-$$b.log; fail=1; fi; \
 	done; exit $$fail
 
