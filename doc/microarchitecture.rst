@@ -77,9 +77,9 @@ R     LLR, shifts and edge signs arrive; α is formed in row order from the issu
       row state, the edge sign and ``k``
 F     forward rotate of α into lane order, one dj_shift per block row
 V1    APP = λ + Σ α
-V2    β = sat(APP - α), hard decision, flip flag; hard decisions are written to the
-      hard-decision buffer
-B     reverse rotate of β with its sign into row order
+V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
+B     reverse rotate of β and the hard decision into row order; hard decisions are
+      written to the hard-decision buffer
 C     row accumulator update (min1, min2, idx, sign, parity); edge signs written
 X     pass end: sign and parity exchange, syndrome reduce, row state of the slot loaded
 ===== ==================================================================================
