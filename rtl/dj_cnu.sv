@@ -37,12 +37,23 @@ module dj_cnu
     input logic [MAX_MB-1:0][LANES-1:0]            hd_i,
 
     // pass end (stage X)
-    input  logic            x_valid_i,
-    input  logic            x_slot_i,
-    input  logic [MB_W-1:0] x_mb_i,
-    output logic [ROWS-1:0] x_sign_o,
-    output logic [ROWS-1:0] x_parity_o,
-    input  logic [ROWS-1:0] sign_total_i
+    input  logic                       x_valid_i,
+    input  logic                       x_slot_i,
+    input  logic [MB_W-1:0]            x_mb_i,
+    input  logic                       x_full_i,
+    output logic [ROWS-1:0]            x_sign_o,
+    output logic [ROWS-1:0]            x_parity_o,
+    output logic [ROWS-1:0][MAG_W-1:0] x_min1_o,
+    output logic [ROWS-1:0][MAG_W-1:0] x_min2_o,
+    input  logic [ROWS-1:0]            sign_total_i,
+
+    // row minima over all partitions (full mode, two cycles after stage X)
+    input logic                       merge_valid_i,
+    input logic                       merge_slot_i,
+    input logic [MB_W-1:0]            merge_mb_i,
+    input logic [ROWS-1:0][MAG_W-1:0] merge_min1_i,
+    input logic [ROWS-1:0][MAG_W-1:0] merge_min2_i,
+    input logic [ROWS-1:0]            merge_owner_i
 );
 
   localparam int unsigned COL_SLOTS = dj_col_slots(CFG);
@@ -61,10 +72,13 @@ module dj_cnu
   typedef struct packed {
     logic [MAG_W-1:0] min1;
     logic [MAG_W-1:0] min2;
+    logic             owner;
+  } minima_t;
+
+  typedef struct packed {
     logic [IDX_W-1:0] idx;
     logic             sign;
-    logic             owner;
-  } state_t;
+  } index_sign_t;
 
   localparam acc_t ACC_NEUTRAL = '{
       min1: MAG_MAX,
@@ -74,30 +88,30 @@ module dj_cnu
       parity: 1'b0
   };
   localparam int unsigned ACC_BITS = LANES * $bits(acc_t);
-  localparam int unsigned STATE_BITS = LANES * $bits(state_t);
+  localparam int unsigned MINIMA_BITS = LANES * $bits(minima_t);
+  localparam int unsigned INDEX_SIGN_BITS = LANES * $bits(index_sign_t);
 
-  logic   [     MAX_MB-1:0][ LANES-1:0] lane_used;
-  logic   [     MAX_MB-1:0]             row_used_upd;
-  logic   [     MAX_MB-1:0]             row_used_x;
+  logic [     MAX_MB-1:0][LANES-1:0] lane_used;
+  logic [     MAX_MB-1:0]            row_used_upd;
+  logic [     MAX_MB-1:0]            row_used_x;
+  logic [     MAX_MB-1:0]            row_used_merge;
+  logic                              x_local;
 
   // edge signs
-  logic   [SIGN_ADDR_W-1:0]             sign_rd_addr;
-  logic   [SIGN_ADDR_W-1:0]             sign_wr_addr;
-  logic   [       ROWS-1:0]             sign_rd_data;
+  logic [SIGN_ADDR_W-1:0]            sign_rd_addr;
+  logic [SIGN_ADDR_W-1:0]            sign_wr_addr;
+  logic [       ROWS-1:0]            sign_rd_data;
 
   // accumulators and row state
-  acc_t                                 acc_q        [MAX_MB][ LANES];
-  acc_t                                 acc_d        [MAX_MB][ LANES];
-  logic   [     MAX_MB-1:0]             acc_en;
-  logic   [     MAX_MB-1:0]             acc_clk;
-  state_t                               state_q      [     2][MAX_MB] [LANES];
-  state_t                               state_d      [MAX_MB][ LANES];
-  logic   [            1:0][MAX_MB-1:0] state_en;
-  logic   [            1:0][MAX_MB-1:0] state_clk;
+  acc_t                              acc_q          [MAX_MB][LANES];
+  acc_t                              acc_d          [MAX_MB][LANES];
+  logic [     MAX_MB-1:0]            acc_en;
+  logic [     MAX_MB-1:0]            acc_clk;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_row_used
     assign row_used_upd[row] = (MB_W'(row) < upd_mb_i);
-    assign row_used_x[row]   = (MB_W'(row) < x_mb_i);
+    assign row_used_x[row] = (MB_W'(row) < x_mb_i);
+    assign row_used_merge[row] = (MB_W'(row) < merge_mb_i);
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign lane_used[row][lane] = (Z_W'(lane) < upd_z_i);
     end
@@ -175,61 +189,109 @@ module dj_cnu
     assign acc_q[row] = acc_row_q;
   end
 
-  // pass end exchange
+  // pass end exchange, minima only in full mode
   for (genvar row = 0; row < MAX_MB; row++) begin : g_exchange
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign x_sign_o[row*LANES+lane]   = x_valid_i && row_used_x[row] && acc_q[row][lane].sign;
       assign x_parity_o[row*LANES+lane] = x_valid_i && row_used_x[row] && acc_q[row][lane].parity;
+      assign x_min1_o[row*LANES+lane]   = (x_valid_i && x_full_i) ? acc_q[row][lane].min1 : '0;
+      assign x_min2_o[row*LANES+lane]   = (x_valid_i && x_full_i) ? acc_q[row][lane].min2 : '0;
     end
   end
 
-  // row state load, minimum exchange of full mode not built so the owner flag stays clear
+  // row state of both slots
+  minima_t                       minima_q       [     2][MAX_MB] [LANES];
+  minima_t                       local_minima   [MAX_MB][ LANES];
+  minima_t                       merged_minima  [MAX_MB][ LANES];
+  logic        [1:0][MAX_MB-1:0] minima_en;
+  logic        [1:0][MAX_MB-1:0] minima_clk;
+  index_sign_t                   index_sign_q   [     2][MAX_MB] [LANES];
+  index_sign_t                   index_sign_d   [MAX_MB][ LANES];
+  logic        [1:0][MAX_MB-1:0] index_sign_en;
+  logic        [1:0][MAX_MB-1:0] index_sign_clk;
+
+  // row state load
   for (genvar row = 0; row < MAX_MB; row++) begin : g_load
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign state_d[row][lane] = '{
+      assign index_sign_d[row][lane] = '{
+              idx: acc_q[row][lane].idx,
+              sign: sign_total_i[row*LANES+lane]
+          };
+      assign local_minima[row][lane] = '{
               min1: acc_q[row][lane].min1,
               min2: acc_q[row][lane].min2,
-              idx: acc_q[row][lane].idx,
-              sign: sign_total_i[row*LANES+lane],
               owner: 1'b0
+          };
+      assign merged_minima[row][lane] = '{
+              min1: merge_min1_i[row*LANES+lane],
+              min2: merge_min2_i[row*LANES+lane],
+              owner: merge_owner_i[row*LANES+lane]
           };
     end
   end
 
+  // A full-mode pass loads its index and sign at stage X and its minima two cycles later, when the
+  // merge is done. The other slot may load local minima in that same cycle.
+  assign x_local = x_valid_i && !x_full_i;
+
   for (genvar slot = 0; slot < 2; slot++) begin : g_state
     for (genvar row = 0; row < MAX_MB; row++) begin : g_row
-      assign state_en[slot][row] = x_valid_i && (x_slot_i == 1'(slot)) && row_used_x[row];
+      logic merge_load;
+
+      assign merge_load = merge_valid_i && (merge_slot_i == 1'(slot)) && row_used_merge[row];
+      assign index_sign_en[slot][row] = x_valid_i && (x_slot_i == 1'(slot)) && row_used_x[row];
+      assign minima_en[slot][row] = merge_load
+                                    || (x_local && (x_slot_i == 1'(slot)) && row_used_x[row]);
 
       dj_clkgate #(
-          .BITS(STATE_BITS)
-      ) u_state_gate (
+          .BITS(INDEX_SIGN_BITS)
+      ) u_index_sign_gate (
           .clk_i    (clk_i),
-          .en_i     (state_en[slot][row]),
+          .en_i     (index_sign_en[slot][row]),
           .test_en_i(1'b0),
-          .clk_o    (state_clk[slot][row])
+          .clk_o    (index_sign_clk[slot][row])
       );
 
-      state_t state_row_q[LANES];
+      index_sign_t index_sign_row_q[LANES];
 
-      always_ff @(posedge state_clk[slot][row]) begin
-        state_row_q <= state_d[row];
+      always_ff @(posedge index_sign_clk[slot][row]) begin
+        index_sign_row_q <= index_sign_d[row];
       end
 
-      assign state_q[slot][row] = state_row_q;
+      assign index_sign_q[slot][row] = index_sign_row_q;
+
+      dj_clkgate #(
+          .BITS(MINIMA_BITS)
+      ) u_minima_gate (
+          .clk_i    (clk_i),
+          .en_i     (minima_en[slot][row]),
+          .test_en_i(1'b0),
+          .clk_o    (minima_clk[slot][row])
+      );
+
+      minima_t minima_row_q[LANES];
+
+      always_ff @(posedge minima_clk[slot][row]) begin
+        minima_row_q <= merge_load ? merged_minima[row] : local_minima[row];
+      end
+
+      assign minima_q[slot][row] = minima_row_q;
     end
   end
 
   // row state read
   for (genvar row = 0; row < MAX_MB; row++) begin : g_read
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      state_t state;
+      minima_t     minima;
+      index_sign_t index_sign;
 
-      assign state                   = state_slot_i ? state_q[1][row][lane] : state_q[0][row][lane];
-      assign min1_o[row][lane]       = state.min1;
-      assign min2_o[row][lane]       = state.min2;
-      assign idx_o[row][lane]        = state.idx;
-      assign owner_o[row][lane]      = state.owner;
-      assign total_sign_o[row][lane] = state.sign;
+      assign minima = state_slot_i ? minima_q[1][row][lane] : minima_q[0][row][lane];
+      assign index_sign = state_slot_i ? index_sign_q[1][row][lane] : index_sign_q[0][row][lane];
+      assign min1_o[row][lane] = minima.min1;
+      assign min2_o[row][lane] = minima.min2;
+      assign idx_o[row][lane] = index_sign.idx;
+      assign owner_o[row][lane] = minima.owner;
+      assign total_sign_o[row][lane] = index_sign.sign;
     end
   end
 
@@ -284,6 +346,11 @@ module dj_cnu
 
   accumulators_ordered_at_exchange :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i |-> acc_ordered);
+
+  // a slot never loads local and merged minima in one cycle
+  merge_not_with_own_exchange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge_valid_i && x_valid_i |-> merge_slot_i != x_slot_i);
 `endif
 
 endmodule

@@ -17,4 +17,5 @@ rtl/dj_cnu.sv
 rtl/dj_part.sv
 rtl/dj_synd.sv
 rtl/dj_out.sv
+rtl/dj_mexch.sv
 rtl/dj_ldpc.sv

@@ -118,6 +118,12 @@ module dj_ldpc
   logic     [     PARTS-1:0]   x_slot;
   logic     [     PARTS-1:0][ROWS-1:0] x_sign;
   logic     [     PARTS-1:0][ROWS-1:0] x_parity;
+  logic     [     PARTS-1:0]   x_full;
+  logic     [     PARTS-1:0][ROWS-1:0][dj_mag_w(CFG)-1:0] x_min1;
+  logic     [     PARTS-1:0][ROWS-1:0][dj_mag_w(CFG)-1:0] x_min2;
+  logic     [      ROWS-1:0][dj_mag_w(CFG)-1:0] merge_min1;
+  logic     [      ROWS-1:0][dj_mag_w(CFG)-1:0] merge_min2;
+  logic     [     PARTS-1:0][ROWS-1:0] merge_owner;
   logic     [      ROWS-1:0]   sign_total;
   logic                        synd_valid;
   logic                        synd_slot;
@@ -374,11 +380,31 @@ module dj_ldpc
         .flip_o       (flip[part]),
         .x_valid_o    (x_valid[part]),
         .x_slot_o     (x_slot[part]),
+        .x_full_o     (x_full[part]),
         .sign_o       (x_sign[part]),
         .parity_o     (x_parity[part]),
-        .sign_i       (sign_total)
+        .min1_o       (x_min1[part]),
+        .min2_o       (x_min2[part]),
+        .sign_i       (sign_total),
+        .merge_min1_i (merge_min1),
+        .merge_min2_i (merge_min2),
+        .merge_owner_i(merge_owner[part])
     );
   end
+
+  dj_mexch #(
+      .CFG(CFG)
+  ) u_mexch (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .x_valid_i(x_valid),
+      .x_full_i (x_full),
+      .min1_i   (x_min1),
+      .min2_i   (x_min2),
+      .min1_o   (merge_min1),
+      .min2_o   (merge_min2),
+      .owner_o  (merge_owner)
+  );
 
   dj_synd #(
       .CFG(CFG)

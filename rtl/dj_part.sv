@@ -6,7 +6,8 @@ module dj_part
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned ROWS = dj_rows(CFG),
     localparam int unsigned SHIFT_W = dj_shift_w(CFG),
-    localparam int unsigned LLR_WORD_W = CFG.lanes * CFG.msg_w
+    localparam int unsigned LLR_WORD_W = CFG.lanes * CFG.msg_w,
+    localparam int unsigned MAG_W = dj_mag_w(CFG)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,16 +35,23 @@ module dj_part
     output logic [LANES-1:0] flip_o,
 
     // pass end exchange
-    output logic            x_valid_o,
-    output logic            x_slot_o,
-    output logic [ROWS-1:0] sign_o,
-    output logic [ROWS-1:0] parity_o,
-    input  logic [ROWS-1:0] sign_i
+    output logic                       x_valid_o,
+    output logic                       x_slot_o,
+    output logic                       x_full_o,
+    output logic [ROWS-1:0]            sign_o,
+    output logic [ROWS-1:0]            parity_o,
+    output logic [ROWS-1:0][MAG_W-1:0] min1_o,
+    output logic [ROWS-1:0][MAG_W-1:0] min2_o,
+    input  logic [ROWS-1:0]            sign_i,
+
+    // row minima over all partitions, full mode
+    input logic [ROWS-1:0][MAG_W-1:0] merge_min1_i,
+    input logic [ROWS-1:0][MAG_W-1:0] merge_min2_i,
+    input logic [ROWS-1:0]            merge_owner_i
 );
 
   localparam int unsigned MAX_MB = CFG.max_mb;
   localparam int unsigned MSG_W = CFG.msg_w;
-  localparam int unsigned MAG_W = dj_mag_w(CFG);
   localparam int unsigned IDX_W = dj_idx_w(CFG);
   localparam int unsigned LAMBDA_BITS = LANES * MSG_W;
 
@@ -56,6 +64,7 @@ module dj_part
   localparam int unsigned STAGE_C = 5;
   localparam int unsigned STAGE_X = 6;
   localparam int unsigned STAGES = 7;
+  localparam int unsigned MERGE_STAGES = 2;
 
   typedef struct packed {
     logic                valid;
@@ -72,6 +81,12 @@ module dj_part
     logic                full;
     logic [Z_W-1:0]      short_lanes;
   } ctx_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            slot;
+    logic [MB_W-1:0] mb;
+  } merge_ctx_t;
 
   ctx_t                                      issue_ctx;
   ctx_t                                      ctx_q          [         STAGES];
@@ -150,6 +165,29 @@ module dj_part
       ctx_q[STAGE_X].valid <= ctx_q[STAGE_C].valid && ctx_q[STAGE_C].last_col;
       if (ctx_q[STAGE_C].valid && ctx_q[STAGE_C].last_col) begin
         ctx_q[STAGE_X] <= ctx_q[STAGE_C];
+      end
+    end
+  end
+
+  // stages M1 and M2 of a full-mode pass end
+  merge_ctx_t merge_q[MERGE_STAGES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage < MERGE_STAGES; stage++) begin
+        merge_q[stage] <= '0;
+      end
+    end else begin
+      merge_q[0].valid <= ctx_q[STAGE_X].valid && ctx_q[STAGE_X].full;
+      if (ctx_q[STAGE_X].valid && ctx_q[STAGE_X].full) begin
+        merge_q[0].slot <= ctx_q[STAGE_X].slot;
+        merge_q[0].mb   <= ctx_q[STAGE_X].mb;
+      end
+      for (int unsigned stage = 1; stage < MERGE_STAGES; stage++) begin
+        merge_q[stage].valid <= merge_q[stage-1].valid;
+        if (merge_q[stage-1].valid) begin
+          merge_q[stage] <= merge_q[stage-1];
+        end
       end
     end
   end
@@ -240,9 +278,18 @@ module dj_part
       .x_valid_i     (ctx_q[STAGE_X].valid),
       .x_slot_i      (ctx_q[STAGE_X].slot),
       .x_mb_i        (ctx_q[STAGE_X].mb),
+      .x_full_i      (ctx_q[STAGE_X].full),
       .x_sign_o      (sign_o),
       .x_parity_o    (parity_o),
-      .sign_total_i  (sign_i)
+      .x_min1_o      (min1_o),
+      .x_min2_o      (min2_o),
+      .sign_total_i  (sign_i),
+      .merge_valid_i (merge_q[MERGE_STAGES-1].valid),
+      .merge_slot_i  (merge_q[MERGE_STAGES-1].slot),
+      .merge_mb_i    (merge_q[MERGE_STAGES-1].mb),
+      .merge_min1_i  (merge_min1_i),
+      .merge_min2_i  (merge_min2_i),
+      .merge_owner_i (merge_owner_i)
   );
 
   // alpha in row order
@@ -344,6 +391,7 @@ module dj_part
 
   assign x_valid_o    = ctx_q[STAGE_X].valid;
   assign x_slot_o     = ctx_q[STAGE_X].slot;
+  assign x_full_o     = ctx_q[STAGE_X].full;
 
 `ifndef SYNTHESIS
   logic [1:0] load_pending;
@@ -353,6 +401,12 @@ module dj_part
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       if (ctx_q[stage].valid && ctx_q[stage].last_col) begin
         load_pending[ctx_q[stage].slot] = 1'b1;
+      end
+    end
+    // merged minima load at the end of the last merge stage, in time for an issue in that cycle
+    for (int unsigned stage = 0; stage < MERGE_STAGES - 1; stage++) begin
+      if (merge_q[stage].valid) begin
+        load_pending[merge_q[stage].slot] = 1'b1;
       end
     end
   end
