@@ -31,9 +31,7 @@ TB_SMOKE_BUILDS := p2 z64 m4 m6
 
 # run and reported, but not failing CI; each stops at its first full min-sum job, whose
 # flipped-bit count, pass and iteration count differ from the model from the second iteration
-TB_KNOWN_FAILING := ship/random ship/tied ship/interleave ship/et_shift ship/puncture \
-  ship/limits ship/small_code ship/shortened ship/throughput_full ship/full_mode ship/stats \
-  ship/z_codes $(foreach b,$(TB_SMOKE_BUILDS),$(b)/random $(b)/small_code $(b)/z_codes)
+TB_KNOWN_FAILING := $(foreach b,$(TB_SMOKE_BUILDS),$(b)/random $(b)/small_code $(b)/z_codes)
 
 .PHONY: tb-build test-top tb-build-all
 

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Draw one-line faults: draw.sh CONTROL_COUNT DATAPATH_COUNT DEFAULT_TEST FILE...
+# Appends the drawn rows to mutants.tsv; a line already in the table (same file and text) is never
+# drawn again, and rows already in the table are left as they are.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+control_count=$1
+datapath_count=$2
+default_test=$3
+shift 3
+
+table=dv/mutants/mutants.tsv
+if [ ! -f "$table" ]; then
+  {
+    printf '# deliberate one-line RTL faults for mutation testing, each applied only to a copy of the tree\n'
+    printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\tseed\twaiver\n'
+  } > "$table"
+fi
+
+pool=$(mktemp)
+taken=$(mktemp)
+trap 'rm -f "$pool" "$taken"' EXIT
+python3 dv/mutants/candidates.py "$@" | sort -t $'\t' -k1,1 -k2,2n > "$pool"
+awk '!/^(#|id\t)/' "$table" | cut -f4,7 | sort > "$taken"
+
+rows() { awk '!/^(#|id\t)/' "$table" | wc -l; }
+
+for class in control datapath; do
+  count=$control_count
+  [ "$class" = datapath ] && count=$datapath_count
+  next_id=$(($(rows) + 1))
+  awk -F'\t' -v class="$class" '$3 == class' "$pool" \
+    | awk -F'\t' -v taken="$taken" 'BEGIN { while ((getline row < taken) > 0) seen[row] = 1 } !(($1 "\t" $5) in seen)' \
+    | shuf -n "$count" --random-source=<(yes darjeeling) \
+    | while IFS=$'\t' read -r file line unit_class operator old new; do
+        unit=$(basename "$file" .sv)
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t1\t-\n' "$next_id" "$unit" "$unit_class" "$file" \
+          "$line" "$operator" "$old" "$new" "$default_test" >> "$table"
+        next_id=$((next_id + 1))
+      done
+done
