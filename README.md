@@ -117,10 +117,12 @@ before its full-mode ports were added:
 - The p2 build's `random` test with seed 2 fails the latency check: one job's
   first output beat came 480 cycles after its frame against a bound of 464. Not
   yet analysed, and not in the CI seed list.
-- Five mutants are known survivors (dv/mutants/known_survivors.txt): M02 and
+- Six mutants are known survivors (dv/mutants/known_survivors.txt): M02 and
   M03 touch code that only the unbuilt encoder exercises, M17 is not yet
-  analysed, and M09 and M20 hang their test until the wall-clock limit instead
-  of tripping the cycle watchdog. They are run in CI and reported without
+  analysed, and M08, M09 and M20 hang their test until the wall-clock limit
+  instead of tripping the cycle watchdog. M29 and M30 did not build in the one
+  full run, which ran many builds at once on a loaded machine; the cause is not
+  yet known, so the rows stay. They are run in CI and reported without
   failing it, and each needs a new test or an equivalence proof.
 - Partition synthesis shows -0.71 ns of hold slack at an SRAM data input with
   an ideal clock. It needs hold repair in layout, which has not been run.
