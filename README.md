@@ -117,13 +117,14 @@ before its full-mode ports were added:
 - The p2 build's `random` test with seed 2 fails the latency check: one job's
   first output beat came 480 cycles after its frame against a bound of 464. Not
   yet analysed, and not in the CI seed list.
-- Six mutants are known survivors (dv/mutants/known_survivors.txt): M02 and
-  M03 touch code that only the unbuilt encoder exercises, M17 is not yet
-  analysed, and M08, M09 and M20 hang their test until the wall-clock limit
-  instead of tripping the cycle watchdog. M29 and M30 did not build in the one
-  full run, which ran many builds at once on a loaded machine; the cause is not
-  yet known, so the rows stay. They are run in CI and reported without
-  failing it, and each needs a new test or an equivalence proof.
+- Eight mutants are known survivors (dv/mutants/known_survivors.txt), each
+  with its reason. M02 and M17 are probably equivalent but not proved, M03
+  needs the encoder, M22 needs a test that holds the output with nine or more
+  jobs queued, M09, M20 and M27 hang the design and ran past the wall-clock
+  limit before the cycle watchdog fired (a progress watchdog in the testbench
+  would turn them into kills), and M08's full rebuild ran past the build limit
+  on a loaded machine. M25, M26, M29 and M30 did not finish in the one run.
+  Known survivors are run in CI and reported without failing it.
 - Partition synthesis shows -0.71 ns of hold slack at an SRAM data input with
   an ideal clock. It needs hold repair in layout, which has not been run.
 - The partition synthesizes to about 310,000 cells, so the full decoder is
