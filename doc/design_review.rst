@@ -32,7 +32,7 @@ issues does not pass yet.
      - serious
      - Issue waits for both the decision and the row-state load. The partition
        asserts that stage R never reads a slot whose load is pending.
-     - assertion in the partition; ``full_mode`` once full mode is built
+     - assertion in the partition; ``full_mode``, ``interleave``
    * - R3
      - Early termination and the LLR shift as live registers make in-flight
        jobs depend on the timing of a host write.
@@ -59,7 +59,7 @@ issues does not pass yet.
      - serious
      - The minimum merge is pipelined inside the partner's pass, so two active
        slots have no bubble in either mode.
-     - ``throughput_full`` once full mode is built
+     - ``throughput_full``
    * - R7
      - The variable-node stage as one stage does not meet 96 MHz at the slow
        corner.
@@ -89,13 +89,13 @@ issues does not pass yet.
        factor.
      - minor
      - Each code slot holds ``k`` for each mode.
-     - ``full_mode`` once full mode is built
+     - ``full_mode``, ``tied``
    * - R12
      - In full mode a slot-only minimum index makes a partition whose local
        minimum sits at the same column slot as the global one take ``min2``.
      - minor
      - Each partition stores a flag for holding the global minimum's column.
-     - ``full_mode`` once full mode is built
+     - ``full_mode``, ``tied``
    * - R13
      - With early termination a long head frame holds its slot while the
        partner's finished frames fill the hard-decision buffers.

@@ -24,6 +24,7 @@ dj_shift    circulant rotate of one block-column word, one pipeline stage
 dj_vnu      the variable-node lanes of one partition (two stages)
 dj_cnu      row accumulators, row state of both slots, edge-sign memory
 dj_synd     cross-partition sign and parity exchange, syndrome, flip count
+dj_mexch    minimum merge of full min-sum mode across the partitions, two compare levels
 dj_out      admission-order list, hard-decision buffers, information-bit extraction, output
 dj_stats    statistics counters
 =========== ================================================================================
@@ -82,16 +83,23 @@ B     reverse rotate of β and the hard decision into row order; hard decisions 
       written to the hard-decision buffer
 C     row accumulator update (min1, min2, idx, sign, parity); edge signs written
 X     pass end: sign and parity exchange, syndrome reduce, row state of the slot loaded
+M1    full mode only: first compare level of the minimum merge
+M2    full mode only: second compare level; merged minima and owner flags loaded
 ===== ==================================================================================
 
 For a column issued in cycle ``t``, stage R is cycle ``t + 1`` and stage C is
 cycle ``t + 6``. For the last column of a pass, issued in cycle ``t``, every
 partition raises ``x_valid_o`` in cycle ``t + 7``, whether or not it was enabled
-in that column, and the row state of the slot is loaded at the end of that
-cycle. dj_synd registers the syndrome result, so ``synd_valid_i`` of dj_sched
-is high in cycle ``t + 8``. dj_sched may issue the first column of the slot's
-next pass in cycle ``t + 8`` at the earliest, so its R stage reads the new row
-state.
+in that column, and the slot's index and sign product are loaded at the end of
+that cycle, with min1 and min2 in split mode. In full mode every partition also
+drives its accumulators' min1 and min2 in ``t + 7``. dj_mexch registers the first
+compare level at the end of ``t + 7`` and the second at the end of ``t + 8``. At
+the end of ``t + 9`` every partition loads the row's merged min1 and min2 with an
+owner flag, set in the lowest-numbered partition whose own min1 equals the
+merged min1. dj_synd registers the syndrome result, so ``synd_valid_i`` of
+dj_sched is high in cycle ``t + 8``. ``issue_o`` is registered, so the slot's
+next pass issues in cycle ``t + 9`` at the earliest, and its R stage reads the
+new row state in both modes.
 
 The row accumulators of a partition are shared by both slots. The last column
 of one slot's pass leaves stage C one cycle before the first column of the
