@@ -219,7 +219,7 @@ Offset  Name                Access Description
 0x00C   STATUS              RO     bit 0 idle: no job queued, in intake, decoding or in output
 0x010   ERR_STATUS          W1C    sticky error bits, see `Errors`_
 0x014   IRQ_EN              RW     interrupt enables, same bit positions as IRQ_STATUS
-0x018   IRQ_STATUS          RO     bits 9:0 ERR_STATUS, bit 16 completion queue not empty
+0x018   IRQ_STATUS          RO     bits 10:0 ERR_STATUS, bit 16 completion queue not empty
 0x01C   ITER_LIMIT          RW     default iteration limit, bits 4:0, reset value 8
 0x020   SQ_PUSH             WO     push one descriptor
 0x024   Q_STATUS            RO     submission queue count (7:0), completion queue count (15:8)
@@ -339,14 +339,26 @@ Encoder streams
 
 The encoder takes the ``Kout`` information bits of one codeword in information
 order, 128 per beat, bit ``n`` in TDATA bit ``n mod 128`` of beat ``n div 128``,
-with TLAST on the last beat. TUSER of the first beat names the code slot, and
-the frame is bound to that slot's active bank. It emits the ``T`` transmitted
-bits of the codeword in transmitted order, 128 per beat, the last beat
-zero-padded and marked by TLAST. TUSER on the output is 1 on every beat of a
-codeword whose input had the wrong length. A short input is padded with zeros
-and a long one is truncated at ``Kout`` bits. An input naming a slot without a
-valid active bank is dropped up to TLAST, produces no output and sets
-ERR_STATUS bit 8. A wrong length sets bit 7.
+with TLAST on the last beat. TUSER has two fields: bit 3 (``start``) marks the
+first beat of a codeword, and bits 2:0 (``code``) name the code slot on that
+beat. The codeword is bound to the slot's active bank when its first beat is
+transferred, and it holds that bank until its last output beat is transferred.
+
+The encoder opens a codeword only on a beat whose ``start`` is 1. A beat that
+arrives while no codeword is open and whose ``start`` is 0 is taken and dropped,
+and sets ERR_STATUS bit 10. Within an open codeword TUSER is ignored, and the
+codeword ends at TLAST. A reset in the middle of an input codeword therefore
+drops the rest of that codeword as stray beats, and the next codeword is
+aligned by its own ``start`` beat.
+
+The encoder emits the ``T`` transmitted bits of the codeword in transmitted
+order, 128 per beat, the last beat zero-padded and marked by TLAST. Output
+codewords leave in input order. TUSER on the output is 1 on every beat of a
+codeword whose input had the wrong length. A short input (TLAST before bit
+``Kout``) is padded with zeros and a long one is truncated at ``Kout`` bits, its
+extra beats dropped up to TLAST. An input naming a slot without a valid active
+bank is dropped up to TLAST, produces no output and sets ERR_STATUS bit 8. A
+wrong length sets bit 7.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as
@@ -355,8 +367,6 @@ the XOR over information bits ``u(j,t)`` (lane ``t`` of block column ``j``) of
 Then for every listed position ``f`` whose value in ``c0`` differs from the
 user's bit for it, dense row ``f`` is added. So ``c`` equals ``u`` on every
 information position, and H·c = 0 when the table holds a correct generator.
-
-Until the encoder is built, ``s_enc_ready_o`` and ``m_enc_o.tvalid`` stay low.
 
 Decoding rules
 --------------
@@ -488,6 +498,8 @@ Bit   Name           Case                                      Action
 7     ENC_LEN        encoder frame of wrong length             padded or truncated, encoded, output TUSER set
 8     ENC_CODE       encoder frame naming an invalid slot      dropped up to TLAST, no output
 9     ITER_ARG       ITER_LIMIT write of 0                     write ignored, SLVERR
+10    ENC_STRAY      encoder beat with no codeword open and    beat dropped
+                     TUSER start 0
 ===== ============== ========================================= ================================================
 
 A decoded frame whose syndrome is not zero at its limit is not an error. It is

@@ -294,10 +294,11 @@ package dj_pkg;
     ERR_CQ_EMPTY  = 6,
     ERR_ENC_LEN   = 7,
     ERR_ENC_CODE  = 8,
-    ERR_ITER_ARG  = 9
+    ERR_ITER_ARG  = 9,
+    ERR_ENC_STRAY = 10
   } dj_err_e;
 
-  localparam int unsigned ERR_W = 10;
+  localparam int unsigned ERR_W = 11;
 
   // register map, byte addresses
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -378,10 +379,16 @@ package dj_pkg;
     logic                  tlast;
   } dj_out_axis_t;
 
+  // encoder input sideband: start marks the first beat of a codeword, code names its slot
+  typedef struct packed {
+    logic              start;
+    logic [SLOT_W-1:0] code;
+  } dj_enc_user_t;
+
   typedef struct packed {
     logic                  tvalid;
     logic [ENC_DATA_W-1:0] tdata;
-    logic [SLOT_W-1:0]     tuser;
+    dj_enc_user_t          tuser;
     logic                  tlast;
   } dj_enc_in_axis_t;
 

@@ -46,7 +46,7 @@
 #define DJ_CTRL_STATS_CLEAR (1u << 0)
 #define DJ_STATUS_IDLE      (1u << 0)
 
-/* ERR_STATUS bits, also bits 9:0 of IRQ_EN and IRQ_STATUS */
+/* ERR_STATUS bits, also bits 10:0 of IRQ_EN and IRQ_STATUS */
 #define DJ_ERR_SQ_FULL   (1u << 0)
 #define DJ_ERR_REJECT    (1u << 1)
 #define DJ_ERR_LLR_LEN   (1u << 2)
@@ -57,7 +57,8 @@
 #define DJ_ERR_ENC_LEN   (1u << 7)
 #define DJ_ERR_ENC_CODE  (1u << 8)
 #define DJ_ERR_ITER_ARG  (1u << 9)
-#define DJ_ERR_ALL       0x3FFu
+#define DJ_ERR_ENC_STRAY (1u << 10)
+#define DJ_ERR_ALL       0x7FFu
 
 #define DJ_IRQ_CQ (1u << 16)
 

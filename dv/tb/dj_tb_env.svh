@@ -375,7 +375,7 @@ class dj_env;
   endtask
 
   task automatic clear_err();
-    host.write_expect(REG_ERR, 32'h3ff, RESP_OKAY, "ERR_STATUS clear");
+    host.write_expect(REG_ERR, 32'h7ff, RESP_OKAY, "ERR_STATUS clear");
   endtask
 
   // statistics registers against the model results seen on the stream

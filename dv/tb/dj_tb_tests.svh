@@ -120,7 +120,7 @@ class dj_tests;
 
     // read-write fields
     host.write_expect(REG_IRQ_EN, '1, RESP_OKAY, "IRQ_EN");
-    host.read_expect(REG_IRQ_EN, 32'h0001_03ff, '1, "IRQ_EN all ones");
+    host.read_expect(REG_IRQ_EN, 32'h0001_07ff, '1, "IRQ_EN all ones");
     host.write_expect(REG_IRQ_EN, 0, RESP_OKAY, "IRQ_EN");
     host.read_expect(REG_IRQ_EN, 0, '1, "IRQ_EN zero");
     host.write_expect(REG_TAB_ADDR, '1, RESP_OKAY, "TAB_ADDR");
