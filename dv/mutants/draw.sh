@@ -12,7 +12,8 @@ shift 3
 table=dv/mutants/mutants.tsv
 if [ ! -f "$table" ]; then
   {
-    printf '# deliberate one-line RTL faults for mutation testing, each applied only to a copy of the tree\n'
+    printf '# deliberate one-line RTL faults (test bugs for mutation testing), applied only to copies of the tree and never to rtl/\n'
+    printf '# Rows that can be switched at run time share one schema copy, where +MUTANT=<id> selects one of them, and every other row gets a copy of its own.\n'
     printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\tseed\twaiver\n'
   } > "$table"
 fi
@@ -23,12 +24,13 @@ trap 'rm -f "$pool" "$taken"' EXIT
 python3 dv/mutants/candidates.py "$@" | sort -t $'\t' -k1,1 -k2,2n > "$pool"
 awk '!/^(#|id\t)/' "$table" | cut -f4,7 | sort > "$taken"
 
-rows() { awk '!/^(#|id\t)/' "$table" | wc -l; }
+# ids continue from the highest one, so that a row that left the table never lends its id
+last_id() { awk -F'\t' '!/^(#|id\t)/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table"; }
 
 for class in control datapath; do
   count=$control_count
   [ "$class" = datapath ] && count=$datapath_count
-  next_id=$(($(rows) + 1))
+  next_id=$(($(last_id) + 1))
   awk -F'\t' -v class="$class" '$3 == class' "$pool" \
     | awk -F'\t' -v taken="$taken" 'BEGIN { while ((getline row < taken) > 0) seen[row] = 1 } !(($1 "\t" $5) in seen)' \
     | shuf -n "$count" --random-source=<(yes darjeeling) \
