@@ -14,7 +14,10 @@ set_output_delay -clock clk -min 0.0 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
-# The reset is not buffered before placement, so it is left out of timing until it is.
+# The reset is not buffered before placement, so it is left out of timing until it is. Its
+# delays only keep the port constrained.
 if {[llength [get_ports -quiet rst_ni]] > 0} {
+  set_input_delay -clock clk -max 2.0 [get_ports rst_ni]
+  set_input_delay -clock clk -min 0.2 [get_ports rst_ni]
   set_false_path -from [get_ports rst_ni]
 }

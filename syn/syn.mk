@@ -1,0 +1,4 @@
+.PHONY: synth
+
+synth:
+	syn/synth.sh $(BUILD_DIR)/synth dj_ldpc
