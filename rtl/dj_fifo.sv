@@ -62,8 +62,11 @@ module dj_fifo #(
   end
 
 `ifndef SYNTHESIS
-  count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= COUNT_W'(DEPTH));
+  // a depth of 2^n - 1 fills the count, so the range check would be constant
+  if (DEPTH + 1 < (1 << COUNT_W)) begin : g_count_check
+    count_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= COUNT_W'(DEPTH));
+  end
 
   count_tracks_transfers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

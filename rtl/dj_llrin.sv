@@ -38,6 +38,7 @@ module dj_llrin
   localparam int unsigned BEAT = LLR_BEAT_LLRS;
   localparam int unsigned AMOUNT_W = dj_clog2(BEAT + 1);
   localparam int unsigned TOTAL_W = NSHORT_W + 1;
+  localparam int unsigned RECORD_W = $clog2(BUFS + 1);
 
   // a column takes up to LANES entries and a beat adds BEAT. Room for LANES - 1 entries plus
   // two beats keeps a beat coming every cycle whenever a column takes BEAT or more.
@@ -189,8 +190,12 @@ module dj_llrin
   logic                      buf_avail;
   logic      [LLR_BUF_W-1:0] buf_pick;
   logic                      complete;
-  logic                      frame_valid_q;
-  dj_frame_t                 frame_q;
+  dj_frame_t                 record;
+  logic                      record_ready;
+  // the scheduler needs only the head record, so the count is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [ RECORD_W-1:0] record_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      handoff;
   logic                      len_err_q;
   logic                      stray_err_q;
@@ -478,7 +483,7 @@ module dj_llrin
     end
   end
 
-  assign handoff = frame_valid_q && frame_ready_i;
+  assign handoff = frame_valid_o && frame_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,7 +494,7 @@ module dj_llrin
       for (int index = 0; index < BUFS; index++) begin
         if (open && !b_job_q.reject && (buf_pick == LLR_BUF_W'(index))) begin
           buf_state_q[index] <= BUF_LOAD;
-        end else if (handoff && !frame_q.job.reject && (frame_q.llr_buf == LLR_BUF_W'(index))) begin
+        end else if (handoff && !frame_o.job.reject && (frame_o.llr_buf == LLR_BUF_W'(index))) begin
           buf_state_q[index] <= BUF_HELD;
         end else if (llr_free_i && (llr_free_buf_i == LLR_BUF_W'(index))) begin
           buf_state_q[index] <= BUF_FREE;
@@ -501,7 +506,7 @@ module dj_llrin
   // frame context
   assign complete = ctx_valid_q && ctx_closed_q
       && (ctx_job_q.reject || ctx_words_done_q || (pop && col_last_q))
-      && (!frame_valid_q || frame_ready_i);
+      && record_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,24 +556,29 @@ module dj_llrin
     end
   end
 
-  // record to the scheduler
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_valid_q <= 1'b0;
-      frame_q       <= '0;
-    end else if (complete) begin
-      frame_valid_q       <= 1'b1;
-      frame_q.job         <= ctx_job_q;
-      frame_q.llr_buf     <= ctx_buf_q;
-      frame_q.short_frame <= ctx_short_q;
-      frame_q.long_frame  <= ctx_long_q;
-    end else if (handoff) begin
-      frame_valid_q <= 1'b0;
-    end
-  end
+  // Records queue up to one per buffer. A single record register would hold a loaded frame back
+  // while the head waits for admission, and the next frame could then not open into a free buffer.
+  assign record = '{
+          job: ctx_job_q,
+          llr_buf: ctx_buf_q,
+          short_frame: ctx_short_q,
+          long_frame: ctx_long_q
+      };
 
-  assign frame_valid_o = frame_valid_q;
-  assign frame_o       = frame_q;
+  dj_fifo #(
+      .data_t(dj_frame_t),
+      .DEPTH (BUFS)
+  ) u_records (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(complete),
+      .push_ready_o(record_ready),
+      .push_data_i (record),
+      .pop_valid_o (frame_valid_o),
+      .pop_ready_i (frame_ready_i),
+      .pop_data_o  (frame_o),
+      .count_o     (record_count)
+  );
 
   // error events
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -583,7 +593,7 @@ module dj_llrin
 
   assign len_err_o   = len_err_q;
   assign stray_err_o = stray_err_q;
-  assign idle_o      = !ctx_valid_q && !frame_valid_q;
+  assign idle_o      = !ctx_valid_q && !frame_valid_o;
 
 `ifndef SYNTHESIS
   logic [NB_W:0] words_q;
@@ -646,7 +656,7 @@ module dj_llrin
   read_held_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |llr_rd_en_i |-> buf_state_q[llr_rd_buf_i] == BUF_HELD
-      || (handoff && frame_q.llr_buf == llr_rd_buf_i));
+      || (handoff && frame_o.llr_buf == llr_rd_buf_i));
 
   free_held_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

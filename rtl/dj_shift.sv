@@ -43,8 +43,14 @@ module dj_shift
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int unsigned STEP_BITS = (1 << stage) * LANE_W;
 
-    assign down[stage+1] = shift_i[stage] ? (down[stage] >> STEP_BITS) : down[stage];
-    assign up[stage+1]   = wrap[stage] ? (up[stage] << STEP_BITS) : up[stage];
+    // with a power-of-two lane count the top stage moves every lane out, so it only clears
+    if (STEP_BITS < BITS) begin : g_move
+      assign down[stage+1] = shift_i[stage] ? (down[stage] >> STEP_BITS) : down[stage];
+      assign up[stage+1]   = wrap[stage] ? (up[stage] << STEP_BITS) : up[stage];
+    end else begin : g_clear
+      assign down[stage+1] = shift_i[stage] ? '0 : down[stage];
+      assign up[stage+1]   = wrap[stage] ? '0 : up[stage];
+    end
   end
 
   // output register

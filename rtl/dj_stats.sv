@@ -23,18 +23,48 @@ module dj_stats
   localparam int unsigned WORD_BYTES = 4;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
-  logic [COUNT_W-1:0] frames_q;
-  logic [COUNT_W-1:0] fails_q;
-  logic [COUNT_W-1:0] rejects_q;
-  logic [COUNT_W-1:0] corrected_q;
-  logic [COUNT_W-1:0] hist_q        [HIST_BINS];
-  logic [  COUNT_W:0] corrected_sum;
+  typedef struct packed {
+    logic              reject;
+    logic              pass;
+    logic [ITER_W-1:0] iters;
+    logic [FLIP_W-1:0] flips;
+  } counted_t;
+
+  logic     [COUNT_W-1:0] frames_q;
+  logic     [COUNT_W-1:0] fails_q;
+  logic     [COUNT_W-1:0] rejects_q;
+  logic     [COUNT_W-1:0] corrected_q;
+  logic     [COUNT_W-1:0] hist_q        [HIST_BINS];
+  logic     [  COUNT_W:0] corrected_sum;
+  logic                   stat_valid_q;
+  counted_t               stat_q;
 
   function automatic logic [COUNT_W-1:0] bump(input logic [COUNT_W-1:0] count);
     return (count == COUNT_MAX) ? count : count + 1'b1;
   endfunction
 
-  assign corrected_sum = {1'b0, corrected_q} + (COUNT_W + 1)'(stat_i.flips);
+  // The entry is registered before it is counted, to keep the output handshake off the carry
+  // chains. A clear in the cycle of the handshake still drops that entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_valid_q <= 1'b0;
+    end else begin
+      stat_valid_q <= stat_valid_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stat_valid_i) begin
+      stat_q <= '{
+          reject: stat_i.reject,
+          pass: stat_i.pass,
+          iters: stat_i.iters,
+          flips: stat_i.flips
+      };
+    end
+  end
+
+  assign corrected_sum = {1'b0, corrected_q} + (COUNT_W + 1)'(stat_q.flips);
 
   // counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -54,16 +84,16 @@ module dj_stats
       for (int unsigned bin = 0; bin < HIST_BINS; bin++) begin
         hist_q[bin] <= '0;
       end
-    end else if (stat_valid_i) begin
-      if (stat_i.reject) begin
+    end else if (stat_valid_q) begin
+      if (stat_q.reject) begin
         rejects_q <= bump(rejects_q);
       end else begin
         frames_q <= bump(frames_q);
-        if (!stat_i.pass) begin
+        if (!stat_q.pass) begin
           fails_q <= bump(fails_q);
         end
         corrected_q <= corrected_sum[COUNT_W] ? COUNT_MAX : corrected_sum[COUNT_W-1:0];
-        hist_q[stat_i.iters] <= bump(hist_q[stat_i.iters]);
+        hist_q[stat_q.iters] <= bump(hist_q[stat_q.iters]);
       end
     end
   end
