@@ -32,6 +32,7 @@ module dj_codetab
     input logic [SLOT_W-1:0] enc_release_code_i,
     input logic enc_release_bank_i,
     input logic enc_busy_i,
+    output logic enc_hold_o,
     input logic shift_rd_en_i,
     input logic [SLOT_W-1:0] shift_rd_code_i,
     input logic shift_rd_bank_i,
@@ -197,6 +198,11 @@ module dj_codetab
   end
 
   assign tab_rsp_err_o = req_err;
+
+  // a good write to an encoder RAM asks the encoder for a gap between codewords
+  assign enc_hold_o = req_write && req_in_range && !req_busy
+      && ((tab_req_i.region == TAB_GEN) || (tab_req_i.region == TAB_DENSE));
+
   assign commit_flip = req_commit && commit_ok;
   assign write_any = req_write && tab_req_ready_o && !req_err;
   assign write_param = write_any && (tab_req_i.region == TAB_PARAM);

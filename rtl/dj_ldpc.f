@@ -18,4 +18,9 @@ rtl/dj_part.sv
 rtl/dj_synd.sv
 rtl/dj_out.sv
 rtl/dj_mexch.sv
+rtl/dj_enc_pkg.sv
+rtl/dj_enc_in.sv
+rtl/dj_enc_core.sv
+rtl/dj_enc_out.sv
+rtl/dj_enc.sv
 rtl/dj_ldpc.sv

@@ -130,8 +130,9 @@ module dj_ldpc
   logic                        synd_ok;
   logic     [    FLIP_W-1:0]   synd_flips;
 
-  // encoder streams are not ready until the encoder is built
+  // encoder
   logic                        enc_busy;
+  logic                        enc_hold;
   logic                        enc_acquire;
   logic     [    SLOT_W-1:0]   enc_acquire_code;
   logic                        enc_acquire_bank;
@@ -148,30 +149,9 @@ module dj_ldpc
   logic                        dense_rd_bank;
   logic     [           2:0]   dense_rd_row;
   logic     [ROWS-1:0]         dense_rd_data;
-
-  // the encoder is not built yet, so its inputs and the table's encoder read data go unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_encoder;
-  assign unused_encoder = ^{s_enc_i, m_enc_ready_i, gen_rd_data, dense_rd_data};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign s_enc_ready_o    = 1'b0;
-  assign m_enc_o          = '0;
-  assign enc_busy         = 1'b0;
-  assign enc_acquire      = 1'b0;
-  assign enc_acquire_code = '0;
-  assign enc_acquire_bank = 1'b0;
-  assign enc_release      = 1'b0;
-  assign enc_release_code = '0;
-  assign enc_release_bank = 1'b0;
-  assign gen_rd_en        = 1'b0;
-  assign gen_rd_code      = '0;
-  assign gen_rd_bank      = 1'b0;
-  assign gen_rd_row       = '0;
-  assign dense_rd_en      = 1'b0;
-  assign dense_rd_code    = '0;
-  assign dense_rd_bank    = 1'b0;
-  assign dense_rd_row     = '0;
+  logic                        enc_stray_err;
+  logic                        enc_code_err;
+  logic                        enc_len_err;
 
   // error events from the units
   always_comb begin
@@ -179,6 +159,9 @@ module dj_ldpc
     err_event[ERR_REJECT]    = reject_err;
     err_event[ERR_LLR_LEN]   = llr_len_err;
     err_event[ERR_LLR_STRAY] = llr_stray_err;
+    err_event[ERR_ENC_LEN]   = enc_len_err;
+    err_event[ERR_ENC_CODE]  = enc_code_err;
+    err_event[ERR_ENC_STRAY] = enc_stray_err;
   end
 
   assign idle = llrin_idle && sched_idle && out_idle && (sq_count == '0);
@@ -270,6 +253,7 @@ module dj_ldpc
       .enc_release_code_i(enc_release_code),
       .enc_release_bank_i(enc_release_bank),
       .enc_busy_i        (enc_busy),
+      .enc_hold_o        (enc_hold),
       .shift_rd_en_i     (issue.valid),
       .shift_rd_code_i   (issue.code),
       .shift_rd_bank_i   (issue.bank),
@@ -426,6 +410,44 @@ module dj_ldpc
       .result_flips_o(synd_flips)
   );
 
+  // encoder
+  dj_enc #(
+      .CFG           (CFG),
+      .enc_in_axis_t (enc_in_axis_t),
+      .enc_out_axis_t(enc_out_axis_t)
+  ) u_enc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_enc_i        (s_enc_i),
+      .s_enc_ready_o  (s_enc_ready_o),
+      .m_enc_o        (m_enc_o),
+      .m_enc_ready_i  (m_enc_ready_i),
+      .code_i         (code),
+      .valid_i        (tab_valid),
+      .active_i       (tab_active),
+      .acquire_o      (enc_acquire),
+      .acquire_code_o (enc_acquire_code),
+      .acquire_bank_o (enc_acquire_bank),
+      .release_o      (enc_release),
+      .release_code_o (enc_release_code),
+      .release_bank_o (enc_release_bank),
+      .hold_i         (enc_hold),
+      .busy_o         (enc_busy),
+      .gen_rd_en_o    (gen_rd_en),
+      .gen_rd_code_o  (gen_rd_code),
+      .gen_rd_bank_o  (gen_rd_bank),
+      .gen_rd_row_o   (gen_rd_row),
+      .gen_rd_data_i  (gen_rd_data),
+      .dense_rd_en_o  (dense_rd_en),
+      .dense_rd_code_o(dense_rd_code),
+      .dense_rd_bank_o(dense_rd_bank),
+      .dense_rd_row_o (dense_rd_row),
+      .dense_rd_data_i(dense_rd_data),
+      .stray_err_o    (enc_stray_err),
+      .code_err_o     (enc_code_err),
+      .len_err_o      (enc_len_err)
+  );
+
   // ordered output
   dj_out #(
       .CFG       (CFG),
@@ -459,11 +481,9 @@ module dj_ldpc
   );
 
 `ifndef SYNTHESIS
-  encoder_streams_quiet :
-  assert property (@(posedge clk_i) !s_enc_ready_o && !m_enc_o.tvalid);
-
   no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_n |-> !s_llr_ready_o && !m_out_o.tvalid
+                   && !s_enc_ready_o && !m_enc_o.tvalid
                    && !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready && !axil_rsp_o.ar_ready
                    && !axil_rsp_o.b_valid && !axil_rsp_o.r_valid);
 `endif
