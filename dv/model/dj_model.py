@@ -19,6 +19,7 @@ GEN_STRIDE = 16
 DENSE_WORDS = 3
 TAB_SIZE = 4096
 BEAT_LLRS = 64
+ENC_BEAT_BITS = 128
 
 
 def bits_to_hex(bits):
@@ -394,6 +395,8 @@ class Block:
         self.iter_limit = DEFAULT_LIMIT
         self.queue = deque()
         self.output = deque()
+        self.enc_open = None
+        self.enc_queue = deque()
 
     # code table
     def shadow(self, slot):
@@ -486,6 +489,34 @@ class Block:
                     job.bank.refs -= 1
                 return
         raise ModelError("done for tag %d with no job delivered" % tag)
+
+    # encoder stream: a codeword binds its bank at its first beat and frees it at its last output beat
+    def enc_start(self, slot):
+        bank = self.active_bank(slot)
+        self.enc_open = bank if bank.valid else None
+        if self.enc_open is None:
+            return False
+        bank.refs += 1
+        return True
+
+    def enc_data(self, bits, beats):
+        """Transmitted bits of the open codeword and its length flag, from the beats as sent."""
+        bank = self.enc_open
+        if bank is None:
+            raise ModelError("encoder data with no codeword open")
+        self.enc_open = None
+        code = bank.code
+        info = np.zeros(code.kout, np.uint8)
+        take = min(code.kout, len(bits))
+        info[:take] = bits[:take]
+        self.enc_queue.append(bank)
+        wrong = beats != -(-code.kout // ENC_BEAT_BITS)
+        return wrong, code.encode(info)[code.tx_positions]
+
+    def enc_done(self):
+        if not self.enc_queue:
+            raise ModelError("encoder codeword out with none pending")
+        self.enc_queue.popleft().refs -= 1
 
     def code_of(self, slot):
         bank = self.active_bank(slot)

@@ -82,6 +82,21 @@ class Server:
         tx = word[code.tx_positions]
         return "cw %d %s %d %s" % (code.kout, dj_model.bits_to_hex(info), code.t, dj_model.bits_to_hex(tx))
 
+    def do_enc_start(self, slot):
+        return "ok" if self.block.enc_start(self.slot(slot)) else "drop"
+
+    def do_enc_data(self, beats, data):
+        count = int(beats)
+        if count < 1:
+            raise ValueError("encoder codeword of no beats")
+        bits = dj_model.hex_to_bits(data, count * dj_model.ENC_BEAT_BITS)
+        wrong, tx = self.block.enc_data(bits, count)
+        return "ecw %d %d %s" % (wrong, tx.size, dj_model.bits_to_hex(tx))
+
+    def do_enc_done(self):
+        self.block.enc_done()
+        return "ok"
+
     def do_check(self, slot, nbits, data):
         code = self.block.code_of(self.slot(slot))
         if int(nbits) != code.n:

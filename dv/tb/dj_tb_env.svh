@@ -21,6 +21,7 @@ class dj_env;
   bit in_reset;
   longint unsigned reset_end_cycle;
   longint unsigned idle_violations;
+  int unsigned silent_limit = 4000;
 
   function new(virtual dj_tb_if vif_in, dj_cfg_t cfg_in);
     vif = vif_in;
@@ -32,10 +33,12 @@ class dj_env;
     sink = new(vif, sb);
     sink.env = this;
     cq = new(host, sb);
+    hd_monitor = new(int'(cfg.parts));
     sink.set_mode(SINK_ALWAYS);
     void'($value$plusargs("CASE_SHORT=%s", case_short));
     void'($value$plusargs("CASE_LONG=%s", case_long));
     void'($value$plusargs("LLR_SCALE=%f", llr_scale));
+    void'($value$plusargs("SILENT_LIMIT=%d", silent_limit));
     forget_codes();
   endfunction
 
@@ -45,7 +48,9 @@ class dj_env;
       bank_info[slot][0] = null;
       bank_info[slot][1] = null;
       shadow_pending[slot] = null;
+      sb.active_code[slot] = null;
     end
+    if (hd_monitor != null) hd_monitor.forget_codes();
   endfunction
 
   function void start_model();
@@ -64,6 +69,7 @@ class dj_env;
       driver.run();
       sink.run();
       cq.run();
+      watch();
     join_none
   endfunction
 
@@ -139,10 +145,14 @@ class dj_env;
     info.case_name = case_name;
     info.overrides = overrides;
     info.from_image(words);
+    if (params_only && bank_info[slot][1-active_bank[slot]] != null) begin
+      info.shift = bank_info[slot][1-active_bank[slot]].shift;
+    end
     write_words(slot, words, refused);
     if (refused == 0) begin
       shadow_pending[slot] = info;
       bank_info[slot][1-active_bank[slot]] = info;
+      hd_monitor.banks[slot][1-active_bank[slot]] = info;
     end
   endtask
 
@@ -152,7 +162,10 @@ class dj_env;
     host.write_expect(REG_TAB_COMMIT, slot, error ? RESP_SLVERR : RESP_OKAY,
                       $sformatf("TAB_COMMIT slot %0d", slot));
     accepted = !error;
-    if (accepted) active_bank[slot] = 1 - active_bank[slot];
+    if (accepted) begin
+      active_bank[slot] = 1 - active_bank[slot];
+      sb.active_code[slot] = bank_info[slot][active_bank[slot]];
+    end
   endtask
 
   task automatic load_code(int slot, string case_name, string overrides = "",
@@ -189,6 +202,7 @@ class dj_env;
     job = new();
     job.desc = descriptor;
     job.slot = int'(descriptor[2:0]);
+    job.limit = (descriptor[7:3] != 0) ? int'(descriptor[7:3]) : host.iter_limit;
     job.reject = model.push(descriptor);
     job.code = job.reject ? null : code_of(job.slot);
     if (!job.reject && job.code == null) begin
@@ -263,6 +277,7 @@ class dj_env;
     dj_frame frame;
     frame = new();
     frame.kind = $sformatf("constant %0d", value);
+    frame.all_zero = (value == 0);
     frame.llr = new[count];
     foreach (frame.llr[n]) frame.llr[n] = byte'(value);
     return frame;
@@ -386,6 +401,88 @@ class dj_env;
     host.read_expect(REG_STAT_CORRECTED, 32'(sb.corrected), '1, "STAT_CORRECTED");
     for (int n = 0; n < 32; n++) begin
       host.read_expect(REG_STAT_HIST + 12'(4 * n), sb.hist[n], '1, $sformatf("STAT_HIST[%0d]", n));
+    end
+  endtask
+
+  // progress watchdog
+  function bit work_waiting();
+    return sb.outputs < sb.pushed && (sb.paired > sb.outputs || driver.pending() > 0);
+  endfunction
+
+  function bit cq_blocks(dj_job job);
+    return job != null && job.desc[11] && sb.cpl_q.size() >= int'(cfg.cq_depth);
+  endfunction
+
+  // iterations at the pass lengths of both decoding slots, fixed latency, output beats
+  function longint unsigned job_bound(dj_job job);
+    int limit;
+    int iteration;
+    int beats;
+    if (job.reject) return 64'd161;
+    limit = (job.limit == 0) ? int'(MAX_ITER) : job.limit;
+    iteration = job.code.passes(int'(cfg.parts)) + int'((cfg.max_nb + cfg.parts - 1) / cfg.parts)
+                + 10;
+    beats = (job.code.kout + int'(OUT_DATA_W) - 1) / int'(OUT_DATA_W);
+    return 64'(limit * iteration + 160 + beats);
+  endfunction
+
+  task automatic watch();
+    dj_job head;
+    longint unsigned held;
+    int unsigned silent;
+    int unsigned last_done;
+    head = null;
+    silent = 0;
+    forever begin
+      bit moved;
+      bit held_back;
+      longint unsigned start;
+      @(negedge vif.clk);
+      if (!vif.rst_n || in_reset) begin
+        host.iter_limit = DEFAULT_ITER;
+        head = null;
+        silent = 0;
+        last_done = hd_monitor.done_count;
+        continue;
+      end
+
+      // host reads do not count, because the completion reader polls all the time
+      moved = (vif.s_llr.tvalid && vif.s_llr_ready) || (vif.m_out.tvalid && vif.m_out_ready)
+              || (vif.s_enc.tvalid && vif.s_enc_ready) || (vif.m_enc.tvalid && vif.m_enc_ready)
+              || (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready)
+              || (vif.axil_req.w_valid && vif.axil_rsp.w_ready)
+              || (vif.axil_rsp.b_valid && vif.axil_req.b_ready)
+              || hd_monitor.done_count != last_done;
+      last_done = hd_monitor.done_count;
+      held_back = (vif.m_out.tvalid && !vif.m_out_ready)
+                  || cq_blocks((sb.expect_q.size() > 0) ? sb.expect_q[0] : null);
+      if (moved || !work_waiting()) silent = 0;
+      else if (!held_back) silent++;
+      if (silent >= silent_limit) begin
+        tb_fail($sformatf({"watchdog: no transfer and no decode result for %0d cycles, ",
+                           "%0d of %0d jobs out, %0d frames waiting, cycle %0d"}, silent,
+                          sb.outputs, sb.pushed, driver.pending(), vif.cycle));
+      end
+
+      // the oldest job counts from its frame's last beat or from the job ahead leaving
+      if (sb.expect_q.size() == 0) begin
+        head = null;
+        continue;
+      end
+      if (sb.expect_q[0] != head) begin
+        head = sb.expect_q[0];
+        held = 0;
+      end
+      start = head.frame.last_cycle;
+      if (sb.last_output_cycle > start) start = sb.last_output_cycle;
+      if (reset_end_cycle > start) start = reset_end_cycle;
+      if (vif.cycle <= start) continue;
+      if (!vif.m_out_ready || cq_blocks(head)) held++;
+      if (vif.cycle - start > job_bound(head) + held) begin
+        tb_fail($sformatf({"watchdog: %s not out %0d cycles after its frame and the job ahead, ",
+                           "bound %0d for limit %0d plus %0d cycles held"}, head.name(),
+                          vif.cycle - start, job_bound(head), head.limit, held));
+      end
     end
   endtask
 endclass

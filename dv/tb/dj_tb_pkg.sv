@@ -93,10 +93,23 @@ package dj_tb_pkg;
     int n;
     int t;
     int kout;
+    int shift[6][72];
+    int fix_lane[NFIX_MAX];
+    int fix_col[NFIX_MAX];
 
     function void from_image(tab_word_t words[$]);
       foreach (words[w]) begin
+        if (words[w].region == 1) begin
+          if (words[w].index % 128 < 72 && words[w].index / 128 < 6) begin
+            shift[words[w].index/128][words[w].index%128] = int'(words[w].data[6:0]);
+          end
+          continue;
+        end
         if (words[w].region != 0) continue;
+        if (words[w].index >= 8 && words[w].index < 8 + NFIX_MAX) begin
+          fix_lane[words[w].index-8] = int'(words[w].data[6:0]);
+          fix_col[words[w].index-8]  = int'(words[w].data[10:8]);
+        end
         case (words[w].index)
           0: begin
             z  = int'(words[w].data[6:0]);
@@ -275,6 +288,7 @@ package dj_tb_pkg;
     byte driven[];
     longint unsigned last_cycle;
     bit block_idle;
+    bit all_zero;
   endclass
 
   // one pushed job and, once its frame is sent, its expected result
@@ -291,6 +305,9 @@ package dj_tb_pkg;
     int nbits;
     bit data[];
     bit latency_checked;
+    int limit;
+    logic [47:0] seen_user;
+    int unsigned done_order;
 
     function string name();
       return $sformatf("job %0d (tag 0x%04x)", index, desc[31:16]);
@@ -305,12 +322,216 @@ package dj_tb_pkg;
     longint unsigned last_cycle;
   endclass
 
+  localparam int unsigned HD_WORD_W = 80;
+  localparam int unsigned HD_BUFS_MAX = 1 << HD_BUF_W;
+
+  // one admitted job as the hard-decision monitor sees it
+  class dj_hd_record;
+    int tag;
+    int slot;
+    int bank;
+    bit reject;
+    int hd_buf;
+    dj_code_info code;
+    bit done;
+    bit pass;
+    bit syndrome_zero;
+    int unsigned done_order;
+    int bad_row;
+    int bad_lane;
+    bit hd[];
+  endclass
+
+  // hard decisions written into the output buffers, against H·c and the delivered bits
+  class dj_hd_monitor;
+    int parts;
+    dj_code_info banks[8][2];
+    logic [HD_WORD_W-1:0] columns[HD_BUFS_MAX][72];
+    bit written[HD_BUFS_MAX][72];
+    dj_hd_record admitted_q[$];
+    int unsigned done_count;
+    int unsigned pass_checks;
+    int unsigned info_checks;
+
+    function new(int parts_in);
+      parts = parts_in;
+    endfunction
+
+    function void forget_codes();
+      foreach (banks[slot, bank]) banks[slot][bank] = null;
+    endfunction
+
+    function void reset();
+      admitted_q.delete();
+      foreach (written[buffer, column]) written[buffer][column] = 0;
+    endfunction
+
+    function void write(int part, int buffer, int slot, logic [HD_WORD_W-1:0] data);
+      int column;
+      column = slot * parts + part;
+      if (column >= 72) tb_fail($sformatf("hard decisions written to column slot %0d of part %0d",
+                                          slot, part));
+      columns[buffer][column] = data;
+      written[buffer][column] = 1;
+    endfunction
+
+    function void admit(dj_adm_t adm);
+      dj_hd_record record;
+      record = new();
+      record.tag = int'(adm.job.tag);
+      record.slot = int'(adm.job.code);
+      record.bank = int'(adm.job.bank);
+      record.reject = adm.job.reject;
+      record.hd_buf = int'(adm.hd_buf);
+      if (!record.reject) begin
+        record.code = banks[record.slot][record.bank];
+        if (record.code == null) begin
+          tb_fail($sformatf("job tag 0x%04x admitted on slot %0d bank %0d, never loaded",
+                            record.tag, record.slot, record.bank));
+        end
+      end
+      admitted_q.push_back(record);
+    endfunction
+
+    // shortened bits count as 0 whatever the buffer holds
+    function void done(dj_done_t result);
+      dj_hd_record record;
+      dj_code_info code;
+      logic [HD_WORD_W-1:0] mask;
+      logic [HD_WORD_W-1:0] rows[6];
+      record = null;
+      foreach (admitted_q[n]) begin
+        if (!admitted_q[n].reject && !admitted_q[n].done
+            && admitted_q[n].hd_buf == int'(result.hd_buf)) begin
+          record = admitted_q[n];
+          break;
+        end
+      end
+      if (record == null) begin
+        tb_fail($sformatf("decode result for hard-decision buffer %0d with no job admitted to it",
+                          result.hd_buf));
+      end
+      code = record.code;
+      mask = (HD_WORD_W'(1) << code.z) - 1;
+      record.hd = new[code.n];
+      foreach (rows[i]) rows[i] = '0;
+      for (int j = 0; j < code.nb; j++) begin
+        logic [HD_WORD_W-1:0] word;
+        if (!written[record.hd_buf][j]) begin
+          tb_fail($sformatf("job tag 0x%04x: block column %0d never written to buffer %0d",
+                            record.tag, j, record.hd_buf));
+        end
+        word = columns[record.hd_buf][j] & mask;
+        if (j < code.kb) word &= ~((HD_WORD_W'(1) << code.shortened_lanes(j)) - 1);
+        for (int lane = 0; lane < code.z; lane++) record.hd[j*code.z+lane] = word[lane];
+        for (int i = 0; i < code.mb; i++) begin
+          int s;
+          s = code.shift[i][j] % code.z;
+          rows[i] ^= ((word >> s) | (word << (code.z - s))) & mask;
+        end
+      end
+      record.syndrome_zero = 1;
+      record.bad_row = -1;
+      for (int i = 0; i < code.mb && record.syndrome_zero; i++) begin
+        for (int lane = 0; lane < code.z; lane++) begin
+          if (rows[i][lane]) begin
+            record.syndrome_zero = 0;
+            record.bad_row = i;
+            record.bad_lane = lane;
+            break;
+          end
+        end
+      end
+      for (int j = 0; j < 72; j++) written[record.hd_buf][j] = 0;
+      record.done = 1;
+      record.pass = result.pass;
+      record.done_order = done_count++;
+      if (result.pass != record.syndrome_zero) begin
+        tb_fail($sformatf("job tag 0x%04x: decode result pass %0d, H·c of its hard decisions %s",
+                          record.tag, result.pass, describe(record)));
+      end
+    endfunction
+
+    function bit codeword_zero(dj_code_info code, bit codeword[]);
+      for (int i = 0; i < code.mb; i++) begin
+        for (int r = 0; r < code.z; r++) begin
+          bit parity;
+          parity = 0;
+          for (int j = 0; j < code.nb; j++) begin
+            parity ^= codeword[j*code.z+(r+code.shift[i][j])%code.z];
+          end
+          if (parity) return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    function string describe(dj_hd_record record);
+      if (record.syndrome_zero) return "is zero";
+      return $sformatf("fails block row %0d row %0d", record.bad_row, record.bad_lane);
+    endfunction
+
+    // information positions in information order
+    function void info_positions(dj_code_info code, ref int positions[$]);
+      positions.delete();
+      for (int j = 0; j < code.kb; j++) begin
+        for (int lane = code.shortened_lanes(j); lane < code.z; lane++) begin
+          positions.push_back(j * code.z + lane);
+        end
+      end
+      for (int f = 0; f < code.nfix; f++) begin
+        positions.push_back((code.kb + code.fix_col[f]) * code.z + code.fix_lane[f]);
+      end
+    endfunction
+
+    // called for every job that leaves the decoded stream, in order
+    function dj_hd_record output_job(dj_out_job out);
+      dj_hd_record record;
+      dj_cpl_t user;
+      int positions[$];
+      user = out.user;
+      if (admitted_q.size() == 0) begin
+        tb_fail($sformatf("job tag 0x%04x left the decoded stream without an admission",
+                          user.tag));
+      end
+      record = admitted_q.pop_front();
+      if (record.tag != int'(user.tag) || record.reject != user.reject) begin
+        tb_fail($sformatf("job tag 0x%04x (reject %0d) out, admitted next was 0x%04x (reject %0d)",
+                          user.tag, user.reject, record.tag, record.reject));
+      end
+      if (record.reject) return record;
+      if (!record.done) tb_fail($sformatf("job tag 0x%04x left the stream before its decode result",
+                                          record.tag));
+      if (user.pass != record.syndrome_zero) begin
+        tb_fail($sformatf("job tag 0x%04x: pass %0d on the stream, H·c of its hard decisions %s",
+                          record.tag, user.pass, describe(record)));
+      end
+      pass_checks++;
+      info_positions(record.code, positions);
+      if (positions.size() != record.code.kout) tb_fail("information position count");
+      foreach (positions[n]) begin
+        bit seen;
+        seen = out.beats[n/OUT_DATA_W][n%OUT_DATA_W];
+        if (seen !== record.hd[positions[n]]) begin
+          tb_fail($sformatf("job tag 0x%04x: information bit %0d is %0d, hard decision %0d is %0d",
+                            record.tag, n, seen, positions[n], record.hd[positions[n]]));
+        end
+      end
+      info_checks++;
+      return record;
+    endfunction
+  endclass
+
+  dj_hd_monitor hd_monitor;
+
   class dj_scoreboard;
     dj_model model;
     int parts;
     dj_job pushed_q[$];
     dj_frame frame_q[$];
     dj_job expect_q[$];
+    dj_job finished_q[$];
+    dj_code_info active_code[8];
     logic [47:0] cpl_q[$];
     int unsigned pushed;
     int unsigned paired;
@@ -338,6 +559,7 @@ package dj_tb_pkg;
       pushed_q.delete();
       frame_q.delete();
       expect_q.delete();
+      finished_q.delete();
       cpl_q.delete();
       pushed  = 0;
       paired  = 0;
@@ -503,6 +725,25 @@ package dj_tb_pkg;
         end
       end
 
+      // hard decisions as written into the output buffer
+      begin
+        dj_hd_record record;
+        record = hd_monitor.output_job(out);
+        job.done_order = record.done_order;
+      end
+
+      // an all-zero frame is the all-zero codeword, which passes at once
+      if (job.frame.all_zero && !job.reject) begin
+        if (!user.pass || user.flips != 0 || (job.desc[10] && user.iters != 1)
+            || out.beats.size() == 0) begin
+          tb_fail($sformatf("%s: all-zero frame gave pass %0d, %0d iterations, %0d flips",
+                            job.name(), user.pass, user.iters, user.flips));
+        end
+        foreach (out.beats[n]) begin
+          if (out.beats[n] != 0) tb_fail({job.name(), ": all-zero frame gave a one"});
+        end
+      end
+
       // the first iteration decides every bit by its channel value
       if (!job.reject && user.iters == 1 && user.flips != 0) begin
         tb_fail($sformatf("%s: %0d flipped bits after one iteration", job.name(), user.flips));
@@ -532,7 +773,9 @@ package dj_tb_pkg;
         if (same) begin
           bit codeword[];
           codeword_of(job.code, job.frame.info, job.frame.tx, codeword);
-          if (!model.check(job.slot, codeword)) begin
+          // the model checks against the slot's active bank, which a commit may have replaced
+          if (job.code == active_code[job.slot] ? !model.check(job.slot, codeword)
+              : !hd_monitor.codeword_zero(job.code, codeword)) begin
             tb_fail($sformatf("%s: pass reported but H·c is not zero for the sent codeword",
                               job.name()));
           end
@@ -544,8 +787,20 @@ package dj_tb_pkg;
       if (job.frame.block_idle && (!job.desc[11] || cpl_drained)) begin
         longint unsigned bound;
         int passes;
+        int partner;
+        int iteration;
         passes = job.reject ? 0 : job.code.passes(parts);
-        bound = 64'(user.iters) * 64'(passes + 10) + 64'd96;
+
+        // the longest pass of the later jobs whose frames are in before this first beat
+        partner = 0;
+        foreach (expect_q[n]) begin
+          if (!expect_q[n].reject && expect_q[n].frame.last_cycle < out.first_cycle
+              && expect_q[n].code.passes(parts) > partner) begin
+            partner = expect_q[n].code.passes(parts);
+          end
+        end
+        iteration = passes + partner + 10;
+        bound = 64'(int'(user.iters) * iteration + 160);
         if (out.first_cycle - job.frame.last_cycle > bound) begin
           tb_fail($sformatf("%s: first beat %0d cycles after the frame, bound %0d", job.name(),
                             out.first_cycle - job.frame.last_cycle, bound));
@@ -556,6 +811,8 @@ package dj_tb_pkg;
       if (job.desc[11]) cpl_q.push_back(out.user);
       model.done(job.tag);
       first_beat_cycles.push_back(out.first_cycle);
+      job.seen_user = out.user;
+      finished_q.push_back(job);
       last_output_cycle = out.last_cycle;
       outputs++;
 
@@ -579,6 +836,7 @@ package dj_tb_pkg;
     longint unsigned last_busy_cycle;
     bit busy;
     int unsigned accesses;
+    int iter_limit = DEFAULT_ITER;
 
     function new(virtual dj_tb_if vif_in);
       vif  = vif_in;
@@ -641,6 +899,7 @@ package dj_tb_pkg;
         count++;
         if (count > 2000) tb_fail($sformatf("AXI write to 0x%03x got no response", addr));
       end
+      if (addr == REG_ITER_LIMIT && resp == RESP_OKAY) iter_limit = int'(data[4:0]);
       idle_outputs();
       accesses++;
       busy = 0;
@@ -844,6 +1103,8 @@ package dj_tb_pkg;
     int unsigned allowed_jobs;
     int unsigned beats_seen;
     longint unsigned stall_cycles;
+    longint unsigned stall_run;
+    longint unsigned longest_stall;
     longint unsigned last_beat_cycle;
     int hold_left;
 
@@ -891,7 +1152,13 @@ package dj_tb_pkg;
           begin
             tb_fail($sformatf("decoded stream changed while stalled at cycle %0d", vif.cycle));
           end
-          if (vif.m_out.tvalid && !vif.m_out_ready) stall_cycles++;
+          if (vif.m_out.tvalid && !vif.m_out_ready) begin
+            stall_cycles++;
+            stall_run++;
+            if (stall_run > longest_stall) longest_stall = stall_run;
+          end else begin
+            stall_run = 0;
+          end
           if (vif.m_out.tvalid && vif.m_out_ready) begin
             if (job == null) begin
               job = new();
@@ -976,6 +1243,8 @@ package dj_tb_pkg;
   endclass
 
   `include "dj_tb_env.svh"
+  `include "dj_tb_enc.svh"
+  `include "dj_tb_enc_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

@@ -2,11 +2,13 @@ class dj_tests;
   dj_env env;
   dj_axil_host host;
   dj_scoreboard sb;
+  dj_enc_tests enc_tests;
 
   function new(dj_env env_in);
     env = env_in;
     host = env.host;
     sb = env.sb;
+    enc_tests = new(env_in);
   endfunction
 
   function int parts();
@@ -35,6 +37,7 @@ class dj_tests;
       "tied": t_tied();
       "interleave": t_interleave();
       "out_stall": t_out_stall();
+      "out_stall_full": t_out_stall_full();
       "reset_queued": t_reset_queued();
       "reset_traffic": t_reset_traffic();
       "reset_first": t_reset_first();
@@ -45,7 +48,9 @@ class dj_tests;
       "limits": t_limits();
       "puncture": t_puncture();
       "short_long": t_short_long();
-      "enc_idle": t_enc_idle();
+      "enc_idle", "enc_codes", "enc_loopback", "enc_backpressure", "enc_b2b", "enc_commit", "enc_r10",
+          "enc_length", "enc_slot", "enc_stray", "enc_reset", "enc_reset_first", "enc_throughput":
+      enc_tests.run(name);
       "stats": t_stats();
       "throughput": t_throughput(0);
       "throughput_full": t_throughput(1);
@@ -232,14 +237,46 @@ class dj_tests;
     finish_traffic();
   endtask
 
+  // back-to-back jobs on two codes, and a commit of one slot while its old bank is bound
   task automatic t_b2b();
+    int refused;
+    bit accepted;
+    int old_code;
+    int new_code;
     env.load_code(0, env.case_short);
+    env.load_code(1, "w4");
+    env.write_image(0, "c1920", "", refused);
+    if (refused != 0) tb_fail("writes to the free shadow of slot 0 refused");
+
+    // jobs on the old bank held in the block across the commit
+    env.sink.set_mode(SINK_GATED);
+    for (int n = 0; n < 6; n++) begin
+      env.job_with_frame(env.desc(n % 2, urange(2, 8), urange(0, 2), chance(50)),
+                         env.encoded_frame(n % 2, 6.0));
+    end
+    env.commit(0, accepted);
+    if (!accepted) tb_fail("commit of slot 0 refused");
+    env.expect_tab_status(0, 1, "commit with jobs bound to the old bank");
+    for (int n = 0; n < 6; n++) begin
+      env.job_with_frame(env.desc(n % 2, urange(2, 8), urange(0, 2), chance(50)),
+                         env.encoded_frame(n % 2, 6.0));
+    end
     env.sink.set_mode(SINK_RANDOM);
-    env.sink.ready_percent = 50;
-    traffic(24, '{0}, '{5.5, 7.0}, 2, 0, 30, 20, 0, 0);
-    env.sink.ready_percent = 90;
-    traffic(12, '{0}, '{5.5, 7.0}, 2, 0, 5, 20, 0, 0);
+    env.sink.ready_percent = 70;
+    traffic(12, '{0, 1}, '{5.5, 7.0}, 2, 1, 0, 20, 0, 0);
     finish_traffic();
+
+    old_code = 0;
+    new_code = 0;
+    foreach (sb.finished_q[n]) begin
+      if (sb.finished_q[n].slot != 0) continue;
+      if (sb.finished_q[n].code.case_name == env.case_short) old_code++;
+      if (sb.finished_q[n].code.case_name == "c1920") new_code++;
+    end
+    if (old_code < 3 || new_code < 3) begin
+      tb_fail($sformatf("slot 0 decoded %0d jobs before the commit and %0d after", old_code,
+                        new_code));
+    end
   endtask
 
   task automatic t_sq_full();
@@ -443,11 +480,15 @@ class dj_tests;
     env.job_with_frame(env.desc(0, 0, 0, 1), env.constant_frame(code.t, 0));
     env.job_with_frame(env.desc(0, 5, 0, 0), env.constant_frame(code.t, 0));
     env.job_with_frame(env.desc(0, 5, 2, 0), env.constant_frame(code.t, 0));
+    env.load_code(2, env.case_short, "n_short=300 q=2");
+    env.job_with_frame(env.desc(2, 4, 1, 0), env.constant_frame(env.code_of(2).t, 0));
+    env.job_with_frame(env.desc(2, 4, 2, 1), env.constant_frame(env.code_of(2).t, 0));
     if (long_code_fits()) begin
       env.load_code(1, env.case_long);
       env.job_with_frame(env.desc(1, 3, 0, 1), env.constant_frame(env.code_of(1).t, 0));
     end
     finish_traffic();
+    if (sb.decoded != sb.pushed || sb.fails != 0) tb_fail("an all-zero frame did not pass");
   endtask
 
   // magnitudes from a small set, so minima tie inside a partition
@@ -465,20 +506,65 @@ class dj_tests;
         if (chance(5)) frame.llr[m] = byte'(2 * magnitude);
       end
       frame.kind = "tied magnitudes";
+      if (tied_parts(code, frame) == 0) tb_fail("no row part starts with tied minima");
       env.job_with_frame(env.desc(0, urange(2, 10), (n % 2) + 1, n % 3 != 0), frame);
     end
     finish_traffic();
   endtask
+
+  // row parts whose smallest input magnitude is held by two or more edges
+  function int tied_parts(dj_code_info code, dj_frame frame);
+    int count;
+    count = 0;
+    for (int i = 0; i < code.mb; i++) begin
+      for (int r = 0; r < code.z; r++) begin
+        for (int p = 0; p < parts(); p++) begin
+          int smallest;
+          int hits;
+          smallest = 256;
+          hits = 0;
+          for (int j = p; j < code.nb; j += parts()) begin
+            int magnitude;
+            magnitude = int'(frame.llr[j*code.z+(r+code.shift[i][j])%code.z]);
+            if (magnitude < 0) magnitude = -magnitude;
+            if (magnitude < smallest) begin
+              smallest = magnitude;
+              hits = 1;
+            end else if (magnitude == smallest) begin
+              hits++;
+            end
+          end
+          if (hits > 1) count++;
+        end
+      end
+    end
+    return count;
+  endfunction
 
   // one frame ends at iteration 1 while its partner runs to the limit
   task automatic t_interleave();
     env.load_code(0, env.case_short);
     for (int n = 0; n < 8; n++) begin
       int mode;
+      dj_job slow;
+      dj_job quick;
+      dj_cpl_t slow_user;
+      dj_cpl_t quick_user;
       mode = (n < 4) ? 1 : 2;
-      env.job_with_frame(env.desc(0, 20, mode, 1), env.encoded_frame(0, 0.0));
+      env.job_with_frame(env.desc(0, 20, mode, 1), env.encoded_frame(0, -1.0));
       env.job_with_frame(env.desc(0, 20, mode, 1), env.encoded_frame(0, 0.0, 1));
       env.wait_done();
+      slow = sb.finished_q[sb.finished_q.size()-2];
+      quick = sb.finished_q[sb.finished_q.size()-1];
+      slow_user = slow.seen_user;
+      quick_user = quick.seen_user;
+      if (quick_user.iters != 1 || slow_user.iters != 20) begin
+        tb_fail($sformatf("pair %0d ran %0d and %0d iterations, not 20 and 1", n, slow_user.iters,
+                          quick_user.iters));
+      end
+      if (quick.done_order > slow.done_order) begin
+        tb_fail($sformatf("pair %0d: the one-iteration frame finished after its partner", n));
+      end
     end
     for (int n = 0; n < 6; n++) begin
       env.job_with_frame(env.desc(0, 12, 0, 1), env.encoded_frame(0, (n % 2 == 1) ? 8.0 : -1.0));
@@ -488,23 +574,77 @@ class dj_tests;
 
   task automatic t_out_stall();
     env.load_code(0, env.case_short);
+
+    // the first job held on the stream while the frames behind it decode
+    env.sink.set_mode(SINK_GATED);
+    for (int n = 0; n < 4; n++) env.job_with_frame(env.desc(0, 8, 0, 0), env.encoded_frame(0, 6.0));
+    while (env.sink.stall_run < 1000) env.wait_cycles(1);
+    host.read_expect(REG_STATUS, 32'h0, 32'h1, "STATUS busy with the output held");
+    env.sink.allowed_jobs = 1;
+    env.wait_outputs(1);
+    env.wait_cycles(300);
+    env.sink.set_mode(SINK_ALWAYS);
+    env.wait_done();
+
     env.sink.set_mode(SINK_LONG_HOLD);
     env.sink.hold_cycles = 800;
     env.sink.hold_left = 800;
     traffic(10, '{0}, '{6.0}, 2, 0, 0, 10, 0, 0);
     finish_traffic();
-    if (env.sink.stall_cycles < 400) tb_fail("the output was never held for a whole frame");
+    if (env.sink.longest_stall < 1000) tb_fail("the output was never held for a whole frame");
+  endtask
+
+  // output held until every LLR and hard-decision buffer holds a frame
+  task automatic t_out_stall_full();
+    int held;
+    int jobs;
+    int stuck;
+    logic [31:0] status;
+    held = int'(env.cfg.llr_bufs + env.cfg.hd_bufs);
+    jobs = held + 3;
+    env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_GATED);
+    for (int n = 0; n < jobs; n++) begin
+      env.job_with_frame(env.desc(0, urange(2, 6), urange(1, 2), chance(50)),
+                         env.encoded_frame(0, real'(urange(50, 80)) / 10.0));
+    end
+
+    // intake stopped and the first job stalled on the stream
+    stuck = 0;
+    for (int cycle = 0; stuck < 600; cycle++) begin
+      if (cycle > 40000) tb_fail("the LLR stream never stopped with the output held");
+      env.wait_cycles(1);
+      if (env.vif.s_llr.tvalid && !env.vif.s_llr_ready && env.sink.stall_run > 0) stuck++;
+      else stuck = 0;
+    end
+    if (env.driver.sent != held || env.driver.beats_taken != 0) begin
+      tb_fail($sformatf("%0d frames and %0d beats taken with %0d buffers (%0d admitted, %0d decoded)",
+                        env.driver.sent, env.driver.beats_taken, held,
+                        hd_monitor.admitted_q.size(), hd_monitor.done_count));
+    end
+    host.read_value(REG_Q_STATUS, status);
+    if (int'(status[7:0]) < jobs - held - 1) begin
+      tb_fail($sformatf("submission queue count %0d with %0d jobs pushed", status[7:0], jobs));
+    end
+
+    env.sink.set_mode(SINK_RANDOM);
+    finish_traffic();
+    if (sb.decoded != jobs) tb_fail($sformatf("%0d of %0d jobs decoded", sb.decoded, jobs));
   endtask
 
   // reset with jobs queued, then normal traffic
   task automatic t_reset_queued();
     dj_job job;
+    logic [31:0] status;
     env.load_code(0, env.case_short);
+    env.sink.set_mode(SINK_GATED);
     for (int n = 0; n < 6; n++) env.push(env.desc(0, 4), job);
-    env.send(env.encoded_frame(0, 6.0));
-    env.send(env.encoded_frame(0, 6.0));
-    env.wait_outputs(1);
+    for (int n = 0; n < 3; n++) env.send(env.encoded_frame(0, 6.0));
+    while (env.sink.stall_run < 50) env.wait_cycles(1);
+    host.read_value(REG_Q_STATUS, status);
+    if (status[7:0] < 2) tb_fail($sformatf("only %0d jobs queued before the reset", status[7:0]));
     env.reset_block(3);
+    env.sink.set_mode(SINK_ALWAYS);
     host.read_expect(REG_Q_STATUS, 0, '1, "Q_STATUS after reset");
     host.read_expect(REG_TAB_STATUS, 0, '1, "TAB_STATUS after reset");
     host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT after reset");
@@ -774,25 +914,6 @@ class dj_tests;
     end
     finish_traffic();
     env.expect_err_bit(2, 1, "short and long frames");
-  endtask
-
-  // the encoder is not built, so its streams stay idle
-  task automatic t_enc_idle();
-    env.vif.m_enc_ready = 1;
-    env.vif.s_enc.tuser = 0;
-    env.vif.s_enc.tdata = '1;
-    for (int n = 0; n < 300; n++) begin
-      env.vif.s_enc.tvalid = chance(80);
-      env.vif.s_enc.tlast = chance(10);
-      @(negedge env.vif.clk);
-      if (env.vif.s_enc_ready !== 1'b0) tb_fail("encoder input ready");
-      if (env.vif.m_enc.tvalid !== 1'b0) tb_fail("encoder output valid");
-      @(posedge env.vif.clk);
-      #1;
-    end
-    env.vif.s_enc.tvalid = 0;
-    env.expect_err_bit(7, 0, "encoder input");
-    env.expect_err_bit(8, 0, "encoder input");
   endtask
 
   task automatic t_stats();

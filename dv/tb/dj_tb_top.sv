@@ -71,10 +71,12 @@ module dj_tb_top;
   // no enable while idle; host accesses and the cycles right after them are excluded
   always @(negedge clk) begin
     longint total;
+    bit encoder_idle;
     total = dj_act_total();
+    encoder_idle = enc_env == null || enc_env.idle();
     if (running && env != null && tb_if.rst_n && !env.in_reset
         && tb_if.cycle > env.reset_end_cycle + 4 && env.sb.outstanding() == 0
-        && env.driver.pending() == 0 && !env.host.busy
+        && env.driver.pending() == 0 && encoder_idle && !env.host.busy
         && tb_if.cycle > env.host.last_busy_cycle + 4
         && tb_if.cycle > env.sink.last_beat_cycle + 2) begin
       idle_cycles++;
@@ -134,6 +136,8 @@ module dj_tb_top;
     $display("CHECKS latency %0d codeword %0d clean %0d idle_cycles %0d activity %0d",
              env.sb.latency_checks, env.sb.codeword_checks, env.sb.clean_checks, idle_cycles,
              dj_act_total());
+    $display("CHECKS hard_decisions pass %0d info %0d results %0d", hd_monitor.pass_checks,
+             hd_monitor.info_checks, hd_monitor.done_count);
     tb_pass();
   end
 
