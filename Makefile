@@ -3,6 +3,10 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
+# NumPy's OpenBLAS would start a busy-waiting thread per core in every model process, and
+# eight tests at once then fight over the cores
+export OPENBLAS_NUM_THREADS := 1
+
 BUILD_DIR ?= build
 BUILDS := ship p2 z64 m4 m6
 CFG_ship := DJ_CFG_SHIP
@@ -19,21 +23,33 @@ PYTHON ?= python3
 # with the synchronized reset so that nothing is ready while the block is in reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module dj_build_top
 
-.PHONY: all lint elab test test-shift test-model accuracy cases syn-part mutants mutants-ci clean
+.PHONY: all lint elab test test-shift test-model accuracy cases syn-part mutants mutants-ci mutants-equiv clean
 
 all: lint elab test
 
+# jobs that fit both the cores and the available memory, given the peak of one job in MB
+jobs_within = $(shell awk -v need=$(1) -v cores=$$(nproc) '/^MemAvailable/ { \
+  n = int($$2 / 1024 / need); if (n > cores) n = cores; if (n < 1) n = 1; print n }' /proc/meminfo)
+
+# A Verilator conversion peaks near 1.5 GB. A testbench build compiling with two jobs at -O2 can
+# reach 3 GB, because Verilator then writes the model into two large files.
+LINT_JOBS ?= $(call jobs_within,1500)
+TB_BUILD_POOL ?= $(call jobs_within,3000)
+LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
 lint:
-	@fail=0; for b in $(BUILDS); do \
-	  cfg=$$(eval echo \$${CFG_$$b}); \
-	  if $(VERILATOR_LINT) +define+DJ_BUILD_CFG=$$cfg $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/lint-verilator-$$b.log 2>&1; \
-	  then echo "CHECK lint-verilator-$$b PASS"; \
-	  else echo "CHECK lint-verilator-$$b FAIL"; cat $(BUILD_DIR)/lint-verilator-$$b.log | head -40; fail=1; fi; \
-	  if slang --top dj_build_top -DDJ_BUILD_CFG=$$cfg $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/lint-slang-$$b.log 2>&1 \
-	     && ! grep -q "warning:" $(BUILD_DIR)/lint-slang-$$b.log; \
-	  then echo "CHECK lint-slang-$$b PASS"; \
-	  else echo "CHECK lint-slang-$$b FAIL"; head -40 $(BUILD_DIR)/lint-slang-$$b.log; fail=1; fi; \
-	done; exit $$fail
+	@$(MAKE) --no-print-directory -k -j$(LINT_JOBS) $(LINT_CHECKS)
+
+lint-verilator-%:
+	@if $(VERILATOR_LINT) +define+DJ_BUILD_CFG=$(CFG_$*) $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/$@.log 2>&1; \
+	then echo "CHECK $@ PASS"; \
+	else printf 'CHECK %s FAIL\n%s\n' $@ "$$(head -40 $(BUILD_DIR)/$@.log)"; exit 1; fi
+
+lint-slang-%:
+	@if slang --top dj_build_top -DDJ_BUILD_CFG=$(CFG_$*) $(RTL_FILES) $(LINT_TOP) > $(BUILD_DIR)/$@.log 2>&1 \
+	   && ! grep -q "warning:" $(BUILD_DIR)/$@.log; \
+	then echo "CHECK $@ PASS"; \
+	else printf 'CHECK %s FAIL\n%s\n' $@ "$$(head -40 $(BUILD_DIR)/$@.log)"; exit 1; fi
 
 elab:
 	@for b in $(BUILDS); do \
@@ -71,9 +87,13 @@ mutants:
 mutants-ci:
 	@dv/mutants/run.sh $(BUILD_DIR)/mutants ci
 
+mutants-equiv:
+	@dv/mutants/equiv.sh $(BUILD_DIR)/mutants-equiv
+
 clean:
 	rm -rf $(BUILD_DIR)
 
 $(shell mkdir -p $(BUILD_DIR))
 
 include dv/tb/tb.mk
+include syn/syn.mk

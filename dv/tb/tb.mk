@@ -3,8 +3,9 @@
 TB_DIR := dv/tb
 TB_BUILD_DIR := $(BUILD_DIR)/tb
 TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $(TB_DIR)/dj_tb_activity.sv \
-  $(TB_DIR)/dj_tb_top.sv
-TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh \
+  $(TB_DIR)/dj_tb_hd_monitor.sv $(TB_DIR)/dj_tb_top.sv
+TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
+  $(TB_DIR)/dj_tb_enc_tests.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
@@ -16,24 +17,37 @@ TB_BUILD_JOBS ?= 0
 # UNDRIVEN: class members set by other classes are not seen as driven
 # BLKSEQ: testbench processes on clock edges use blocking assignments
 # SYNCASYNCNET: the testbench samples rst_n on clock edges, the RTL uses it asynchronously
+# OPT_FAST: the model code is compiled at -O2 instead of Verilator's -Os, which leaves the
+# wide-word helpers out of line
 TB_VERILATOR := verilator --binary --timing --assert -Wall \
   -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-VARHIDDEN -Wno-MULTIDRIVEN -Wno-UNDRIVEN -Wno-BLKSEQ \
   -Wno-SYNCASYNCNET \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module dj_tb_top -I$(TB_DIR) --build-jobs $(TB_BUILD_JOBS)
+  --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module dj_tb_top -I$(TB_DIR) --build-jobs $(TB_BUILD_JOBS) \
+  -MAKEFLAGS OPT_FAST=-O2
 
-# CI: every test on the shipped build, a smoke list on the others
+# CI: every test on the shipped build with seed 1, the datapath and corner tests on p2 with
+# seed 2 and again on one of the other test builds with seed 3
 TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_busy tab_range \
-  commit_invalid commit_twice zero_llr tied interleave out_stall reset_queued reset_traffic \
-  reset_first et_shift small_code z_codes shortened limits puncture short_long enc_idle \
-  full_mode stats throughput throughput_full throughput_long activity
-TB_SMOKE_TESTS := regs clean random small_code z_codes
-TB_SMOKE_BUILDS := p2 z64 m4 m6
+  commit_invalid commit_twice zero_llr tied interleave out_stall out_stall_full reset_queued \
+  reset_traffic reset_first et_shift small_code z_codes shortened limits puncture short_long \
+  enc_idle full_mode stats throughput throughput_full throughput_long activity enc_codes \
+  enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray enc_reset \
+  enc_reset_first enc_throughput
+TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
+  small_code z_codes b2b out_stall out_stall_full reset_queued
+TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
+  $(foreach t,regs clean $(TB_DATAPATH_TESTS) enc_codes enc_length,p2/$(t)/2) \
+  $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
+  $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
+  $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
 
-# run and reported, but not failing CI; each stops at its first full min-sum job, whose
-# flipped-bit count, pass and iteration count differ from the model from the second iteration
-TB_KNOWN_FAILING := $(foreach b,$(TB_SMOKE_BUILDS),$(b)/random $(b)/small_code $(b)/z_codes)
+# every test on every build and seeds 1 to 3, outside CI
+TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS),$(foreach s,1 2 3,$(b)/$(t)/$(s))))
 
-.PHONY: tb-build test-top tb-build-all
+# run and reported, but not failing CI, each with its reason in the README's known issues
+TB_KNOWN_FAILING :=
+
+.PHONY: tb-build test-top test-matrix tb-build-all lint-tb-build sim-speed
 
 tb-build: $(TB_BUILD_DIR)/$(or $(BUILD),ship)/dj_tb
 
@@ -45,22 +59,49 @@ $(TB_BUILD_DIR)/%/dj_tb: $(TB_DEPS)
 	else echo "CHECK tb-build-$* FAIL"; grep -E '%(Error|Warning)' $(TB_BUILD_DIR)/$*/build.log | head -30; \
 	  rm -f $@; exit 1; fi
 
-# five builds at once, so each compiles with two jobs to stay within memory
-tb-build-all:
-	@$(MAKE) --no-print-directory -j$(TB_JOBS) TB_BUILD_JOBS=2 \
-	  $(foreach b,$(BUILDS),$(TB_BUILD_DIR)/$(b)/dj_tb)
+TB_BINARIES := $(foreach b,$(BUILDS),$(TB_BUILD_DIR)/$(b)/dj_tb)
 
-test-top:
-	@$(MAKE) --no-print-directory -k tb-build-all || true
-	@{ for t in $(TB_CI_TESTS); do echo "ship $$t 1"; done; \
-	   for b in $(TB_SMOKE_BUILDS); do for t in $(TB_SMOKE_TESTS); do echo "$$b $$t 1"; done; done; \
-	 } | xargs -P $(TB_JOBS) -L 1 $(TB_DIR)/run.sh $(TB_BUILD_DIR) | tee $(TB_BUILD_DIR)/results.txt
+# builds at once as memory allows, each compiling with two jobs
+tb-build-all:
+	@$(MAKE) --no-print-directory -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 $(TB_BINARIES)
+
+# Lint and the testbench builds share one job pool. The builds go first because they take longest.
+lint-tb-build:
+	@$(MAKE) --no-print-directory -k -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 $(TB_BINARIES) $(LINT_CHECKS)
+
+SPEED_TEST ?= random
+SPEED_SEED ?= 1
+
+# simulated cycles per second of wall time, one fixed test on the shipped build
+sim-speed: $(TB_BUILD_DIR)/ship/dj_tb
+	@start=$$(date +%s.%N); \
+	$(TB_DIR)/run.sh $(TB_BUILD_DIR) ship $(SPEED_TEST) $(SPEED_SEED) | grep '^TEST'; status=$${PIPESTATUS[0]}; \
+	end=$$(date +%s.%N); \
+	cycles=$$(sed -n 's/^STATS .* cycles \([0-9]*\) .*/\1/p' $(TB_BUILD_DIR)/logs/ship-$(SPEED_TEST)-$(SPEED_SEED).log); \
+	if [ $$status -ne 0 ] || [ -z "$$cycles" ]; then echo "sim-speed: no cycle count, the test failed"; exit 1; fi; \
+	awk -v cycles=$$cycles -v start=$$start -v end=$$end 'BEGIN { \
+	  printf "sim-speed ship/$(SPEED_TEST) seed $(SPEED_SEED): %d cycles in %.2f s, %.0f cycles/s\n", \
+	    cycles, end - start, cycles / (end - start) }'
+
+# runs a list of build/test/seed words and counts the verdicts against the known failures
+define tb_run_list
+	@echo $(1) | tr ' ' '\n' | tr '/' ' ' | xargs -P $(TB_JOBS) -L 1 $(TB_DIR)/run.sh $(TB_BUILD_DIR) \
+	  | tee $(2)
 	@known=" $(TB_KNOWN_FAILING) "; pass=0; fail=0; waived=0; \
 	while read -r word name verdict rest; do \
 	  [ "$$word" = TEST ] || continue; \
 	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); \
 	  elif [[ "$$known" == *" $$name "* ]]; then waived=$$((waived + 1)); \
 	  else fail=$$((fail + 1)); fi; \
-	done < $(TB_BUILD_DIR)/results.txt; \
+	done < $(2); \
 	echo "$$pass passed, $$fail failed ($$waived known failing)"; \
 	[ $$fail -eq 0 ]
+endef
+
+test-top:
+	@$(MAKE) --no-print-directory -k tb-build-all || true
+	$(call tb_run_list,$(TB_CI_RUNS),$(TB_BUILD_DIR)/results.txt)
+
+test-matrix:
+	@$(MAKE) --no-print-directory -k tb-build-all || true
+	$(call tb_run_list,$(TB_MATRIX_RUNS),$(TB_BUILD_DIR)/matrix.txt)
