@@ -83,7 +83,7 @@ issues does not pass yet.
      - minor
      - Generator rows feed every engine in one read, dense rows have their own
        store, and a host write waits for a gap between codewords.
-     - not covered: the encoder is not built
+     - ``enc_r10``, ``enc_throughput``
    * - R11
      - One scale factor per code runs full mode with the split mode's smaller
        factor.

@@ -360,6 +360,29 @@ extra beats dropped up to TLAST. An input naming a slot without a valid active
 bank is dropped up to TLAST, produces no output and sets ERR_STATUS bit 8. A
 wrong length sets bit 7.
 
+The length is counted in beats. An input of exactly ``ceil(Kout / 128)`` beats
+has the right length, and its bits past ``Kout`` are ignored. Bit 7 is set once
+per codeword, on the TLAST beat of a short input or on the first extra beat of a
+long one.
+
+TREADY is low during reset and while a complete input codeword waits for the
+parity engines, so at most one codeword is held at the input. It can also be low
+for a few cycles within a codeword, because the input is cut into block columns
+at one column per cycle, which is slower than the stream for small circulants.
+Stray beats and the beats of a dropped input are taken only while TREADY is
+high. A source must not rely on TREADY otherwise.
+
+A codeword's output starts once its parity is complete. With the input always
+valid and the output always ready, the encoder takes at most 72 cycles per
+2,048-bit codeword (Z = 64, Nb = 32, Mb = 6) and at most 160 cycles per
+5,256-bit codeword (Z = 73, Nb = 72, Mb = 6), measured between output codewords
+after the first four.
+
+A host write to the generator or dense-row region of any slot waits while the
+encoder reads those RAMs for a codeword. The encoder starts no new codeword
+while such a write waits, so the write is accepted within ``Z + 12`` cycles,
+with ``Z`` of the codeword being encoded.
+
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as
 the XOR over information bits ``u(j,t)`` (lane ``t`` of block column ``j``) of
@@ -527,15 +550,20 @@ its remaining beats carry TUSER 0 and are dropped as stray beats.
 Performance
 -----------
 
-With ``C = ceil(Nb / P)`` cycles per pass, a job admitted while the other
-decoding slot is idle takes at most ``iters·(C + 10) + 16`` cycles from its
-admission to its decode result. With both slots busy, each iteration takes at
-most ``C + C' + 10`` cycles, where ``C'`` is the partner job's pass length.
+With ``C = ceil(Nb / P)`` cycles per pass, a job takes at most
+``iters·(C + C' + 10) + 16`` cycles from its admission to its decode result.
+``C'`` is the longest pass length of the jobs admitted to the other decoding
+slot before that result, and 0 when the other slot stays idle. An iteration
+takes ``C + 10`` cycles at most, and a pass of the other slot that is in flight
+when the job's syndrome result arrives can hold its next pass back by up to
+``C'`` cycles.
 
 At the ports, a job that finds the block idle, with the decoded stream ready,
-delivers its first output beat at most ``iters·(C + 10) + 96`` cycles after the
-last beat of its LLR frame is transferred. This is the fixed pipeline latency
-bound that every job is tested against.
+delivers its first output beat at most ``iters·(C + C' + 10) + 160`` cycles after
+the last beat of its LLR frame is transferred. Here ``C'`` is taken over the
+decodable jobs whose LLR frames end before that first output beat, which
+includes every job that can be admitted before the decode result. This is the
+fixed pipeline latency bound that every job is tested against.
 
 In steady state with no backpressure and 8 iterations per job without early
 termination, the block decodes one 2,048-bit frame (Z = 64, Nb = 32, Mb = 6)

@@ -27,13 +27,20 @@ dj_synd     cross-partition sign and parity exchange, syndrome, flip count
 dj_mexch    minimum merge of full min-sum mode across the partitions, two compare levels
 dj_out      admission-order list, hard-decision buffers, information-bit extraction, output
 dj_stats    statistics counters
+dj_enc      encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
+dj_enc_in   encoder input stream, bank binding, length check, gearbox into information columns
+dj_enc_core staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
+dj_enc_out  information-column RAM, transmitted-order walk, gearbox, encoder output stream
 =========== ================================================================================
 
 Shared types are in ``dj_pkg``: the descriptor ``dj_desc_t``, the job context
 ``dj_job_t``, the loaded frame ``dj_frame_t``, the admission record
 ``dj_adm_t``, the decode result ``dj_done_t``, the completion entry
 ``dj_cpl_t``, the pass issue ``dj_issue_t``, the code parameters ``dj_code_t``
-and the table request ``dj_tab_req_t``.
+and the table request ``dj_tab_req_t``. The encoder's own types are in
+``dj_enc_pkg``: the codeword record ``dj_enc_word_t``, which carries the slot,
+bank, information buffer, code shape, length flag and the user's bits for the
+positions F, and the column write ``dj_enc_col_t``.
 
 Code parameters
 ---------------
@@ -54,7 +61,9 @@ Job flow
 2. dj_llrin takes the head job when it can take a frame. It writes the frame
    into a free LLR buffer (each partition has its own LLR RAM) and hands a
    ``dj_frame_t`` to dj_sched. A reject job's frame is dropped and the record
-   carries no buffer.
+   carries no buffer. Records wait in a queue with one entry per LLR buffer, so
+   a loaded frame whose admission is held back does not keep the next frame out
+   of a free buffer.
 3. dj_sched admits frames in order. A decodable frame needs a free decoding slot
    and a free hard-decision buffer. Each admission, reject jobs included, is
    sent to dj_out as a ``dj_adm_t``, which dj_out appends to its order list.
@@ -101,6 +110,16 @@ dj_sched is high in cycle ``t + 8``. ``issue_o`` is registered, so the slot's
 next pass issues in cycle ``t + 9`` at the earliest, and its R stage reads the
 new row state in both modes.
 
+Every pass writes its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
+column issued in ``t``. Partition ``p`` raises ``hd_we_o`` only in the column
+slots where it is enabled, and then ``hd_col_o`` is the column slot ``c``, so the
+word is block column ``c·P + p``. ``hd_data_o`` is in lane order (bit ``l`` is
+lane ``l`` of that block column), with lanes at or above ``Z`` and shortened
+lanes written as 0. ``hd_buf_o`` is the job's hard-decision buffer. Each pass
+overwrites the words of the previous one, and the decode result
+(``done_valid_o`` of dj_sched) follows the syndrome result of the last pass, four
+cycles after that pass's last write.
+
 The row accumulators of a partition are shared by both slots. The last column
 of one slot's pass leaves stage C one cycle before the first column of the
 other slot's pass enters it, and the first column of a pass loads the
@@ -120,6 +139,150 @@ Issue rules
   previous pass's syndrome result is in and it has not terminated.
 * ``first_iter`` is set on every column of a slot's first pass, which forces
   α to zero.
+
+Latency
+-------
+
+A lone slot repeats its pass every ``C + 8`` cycles: the last column issues in
+cycle ``t``, the syndrome result arrives in ``t + 8`` and the next pass issues
+in ``t + 9``. When the other slot starts a pass of ``C'`` columns before the
+result arrives, the waiting slot issues only after that pass, which adds at most
+``C'`` cycles to the iteration. The specification rounds the iteration to
+``C + 10`` cycles and adds ``C'`` when a partner is admitted.
+
+Both column walks run at one block column per cycle, so the fixed part of the
+port latency grows with the code's column counts rather than with its length.
+The intake walker writes one column per cycle. With ``Z = 64`` or more the
+stream is the slower side and at most two columns remain after the last beat,
+but a frame of a few beats spread over many narrow or fully shortened columns
+leaves up to ``Nb`` columns to write after it. The output walk takes one cycle
+per information block column, fully shortened ones included, and one per
+listed position, and the first beat leaves only once 128 bits or all ``Kout``
+bits are gathered.
+
+The cycles from the last LLR beat to the first output beat of a job that runs
+alone are listed below, with ``R`` the intake columns left after the beat and
+``W`` the output walk steps up to the first beat.
+
+=================================================== ================================
+Step                                                Cycles
+=================================================== ================================
+last beat to the first column of the first pass     ``4 + R``, with ``1 <= R <= Nb``
+passes, to the cycle after the last syndrome result ``iters·(C + 8)``
+decode result to the head of dj_out                 1
+output walk, read, alignment, gearbox, output beat  ``W + 4``, with ``1 <= W <= Kb + |F|``
+=================================================== ================================
+
+The sum is ``iters·(C + 8) + 9 + R + W``. With ``Nb <= 72``, ``Kb <= 71`` and
+``|F| <= 8`` the constant part is at most 160 cycles, which is the figure of
+the specification, and the specification's ``C + 10`` per iteration leaves two
+cycles of margin per pass. The reference codes need 12 cycles (``R = 1`` and
+``W = 2`` at ``Z = 73``). The worst case is a code with a small ``Z`` and 72
+block columns, where both walks run over every column.
+
+Encoder
+-------
+
+The encoder computes the circulant part ``c0`` with one shift-and-accumulate
+engine per information block column. An engine holds its column's ``Z``
+information bits and rotates them by one lane within ``Z`` every cycle. In
+cycle ``t`` of a codeword dj_enc_core reads generator row ``t`` from dj_codetab,
+which holds ``g(j,m)[t]`` for every ``j`` and ``m``, and every engine adds its
+rotated column into parity accumulator ``m`` wherever its bit is set. After
+``Z`` rows the accumulators hold ``c0``. There are ``Nb - 1 = 71`` engines,
+because a loadable code with ``Mb = 1`` has 71 information block columns.
+
+Codeword flow
+~~~~~~~~~~~~~
+
+1. dj_enc_in opens a codeword on a start beat naming a valid slot, binds the
+   slot's active bank (``acquire_o``) and registers the code shape. Its gearbox
+   cuts the information bits into block columns, one column per cycle, with the
+   shortened lanes zero, and writes each column both into the engines' staging
+   register and into the information RAM of dj_enc_out. The trailing ``|F|``
+   bits are kept as the user's bits for the positions F. The record is handed
+   on once every column is written and TLAST has been seen. The width of the
+   next column and the next cycle's TREADY are computed from the next gearbox
+   state and registered, so ``s_enc_ready_o`` comes from a flop through the
+   state multiplexer only, because a source may use it combinationally.
+2. dj_enc_core takes the record when the engines are free, loads every engine
+   from staging in one cycle and runs ``Z`` generator rows.
+3. The accumulators move to the fix register. Each listed position whose bit in
+   ``c0`` differs from the user's bit is marked, and the marked dense rows are
+   read one per cycle and added. Meanwhile the engines run the next codeword.
+4. dj_enc_out walks the information columns from its RAM (lanes ``sh(j)`` to
+   ``Z - q - 1``) and then the parity columns from the fix register, packs the
+   bits into 128-bit beats and releases the bank (``release_o``) at the last
+   beat. The fix register is given back when its last column has been read.
+
+The information RAM holds three codewords (intake, engines, output), which is
+enough because a codeword enters only after the one before it has loaded the
+engines, and the engines load only when the fix register will be free for the
+codeword they leave.
+
+Engine pipeline
+~~~~~~~~~~~~~~~
+
+===== ==============================================================================
+Stage Work
+===== ==============================================================================
+I     generator row ``t`` is read (``gen_rd_*``); row 0 of a codeword can follow row
+      ``Z - 1`` of the previous one in the next cycle
+G     the row arrives and is masked to ``j < Kb`` and ``m < Mb``; on row 0 every engine
+      ``j < Kb`` loads from staging
+E     each accumulator adds the XOR over engines of generator bit and engine column;
+      engines rotate by one lane
+===== ==============================================================================
+
+The generator RAM is read without a hold register in front of the engines, so
+stage G only masks and registers the row. Every sum is a balanced XOR tree over
+the 71 engines. On row 0 the accumulators load the sum instead of adding to it,
+and in that cycle the previous codeword's accumulators move to the fix register.
+
+Throughput
+~~~~~~~~~~
+
+With the input always valid and the output always ready, a codeword takes
+``Z`` cycles in the engines, about ``Kb + 2`` cycles in the intake and
+``Kb + Mb + 5`` cycles in the output, plus up to ``|F| + 2`` cycles of dense
+rows. The output holds the fix register until its last parity column, so a code
+whose output walk is longer than ``Z`` runs at the output's rate.
+
+====================================== ===================== ==========
+Code                                   Bound by              Target
+====================================== ===================== ==========
+2,048 bits, Z = 64, Nb = 32, Mb = 6    engines, 64 cycles    72 cycles
+5,256 bits, Z = 73, Nb = 72, Mb = 6    output, about 80      160 cycles
+====================================== ===================== ==========
+
+Host writes
+~~~~~~~~~~~
+
+The generator and dense-row RAMs are single-ported, and the encoder has them
+first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM is
+waiting, and the encoder then starts no new codeword. ``enc_busy_i`` is high
+while generator rows of a codeword are being read and while dense rows are still
+to be read, so the write goes in at the gap between two codewords, and its
+response follows. The wait is at most ``Z + 12`` cycles.
+
+Storage
+~~~~~~~
+
+The figures are for 80 lanes.
+
+============================ ========================== ===================================
+Group                        Size                       Enabled
+============================ ========================== ===================================
+input bit store              208 flops                  beat taken or column cut
+staging                      71 x 80 flops, a gate each column write
+engines                      71 x 80 flops, a gate each load, and rotate on rows 0 to Z - 2
+generator row                426 flops                  every row
+accumulators                 6 x 80 flops, a gate each  every row, block rows below Mb
+fix register                 480 flops                  move and each dense row
+codeword records             five records               once per codeword
+information RAM              213 x 80, two-port         one write and one read per column
+output alignment and gearbox 80 + 80 + 127 + 128 flops  as in dj_out
+============================ ========================== ===================================
 
 Activity
 --------

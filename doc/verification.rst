@@ -4,8 +4,9 @@ Darjeeling-LDPC verification plan
 The block is verified against one transaction-level reference model, written in
 Python with NumPy from the interface specification alone. A SystemVerilog
 testbench drives the ports with behavioral models (an AXI4-Lite host, an AWGN and
-BPSK demodulator on fixed seeds, a framer sink with random backpressure) and asks
-the model, frame by frame, what the block must deliver. The project's own codes
+BPSK demodulator on fixed seeds, a framer sink with random backpressure, an
+encoder source and an encoder sink) and asks the model, frame by frame and
+codeword by codeword, what the block must deliver. The project's own codes
 are built by a separate script with galois, which checks their rank and derives
 the encoder data.
 
@@ -34,7 +35,10 @@ decodes, and returns the status word and the information bits. A reject job's
 frame is dropped and its result is the reject status with no data. The encoder of
 the model works from the table contents (the circulant generator rotated per
 lane, then the dense rows), not from the code builder, so a table image that is
-loaded wrongly gives codewords that fail H·c = 0.
+loaded wrongly gives codewords that fail H·c = 0. An encoder codeword binds the
+slot's active bank at its first input beat and frees it when the testbench
+reports its last output beat, so a table write to a shadow bank that an encoder
+codeword still holds is refused like one to a bank bound to a job.
 
 The decoder follows the interface specification, section Decoding rules, step by
 step. It is vectorized over frames, block rows and lanes. Its row-order arrays
@@ -55,7 +59,10 @@ status of a reject job                          iterations, pass, short, long an
 generator region range                          row ``t`` below the lane count ``L``, words
                                                 below 14
 shift of ``Z`` or more and below ``L``          taken modulo ``Z``
-encoder frames holding a bank                   not tracked, the protocol does not report them
+encoder input bits past ``Kout`` in the last    ignored, like the lanes of the last LLR beat
+beat
+TUSER on later beats of an encoder input on a   ignored, the input is dropped up to TLAST
+slot without a valid active bank
 =============================================== ==============================================
 
 Codes
@@ -133,6 +140,13 @@ Request                                      Reply
 ``done <tag>``                               ``ok``, the job has left the decoded stream
 ``encode <slot> <seed> [zero]``              ``cw <kout> <info> <t> <tx>``
 ``check <slot> <nbits> <codeword>``          ``ok <1 when H·c = 0>``
+``enc_start <slot>``                         ``ok`` when the first beat of an encoder codeword
+                                             binds the slot's active bank, ``drop`` when the
+                                             slot has no valid active bank
+``enc_data <beats> <bits>``                  ``ecw <wrong> <t> <tx>``, the transmitted bits of
+                                             the open codeword and its length flag
+``enc_done``                                 ``ok``, the oldest encoder codeword has left the
+                                             output and frees its bank
 ``quit``                                     none, the process exits with status 0
 ============================================ ==================================================
 
@@ -156,18 +170,80 @@ These are checked on every job of every test.
 * A job whose codeword the testbench knows reports pass exactly when that
   codeword position by position satisfies H·c = 0 (``check``), and in the model
   pass is the syndrome of the delivered hard decisions.
-* Every encoder codeword satisfies H·c = 0 and carries its information bits.
+* Encoder codewords leave in input order, and each equals the model's in its
+  data, its TLAST position and its TUSER flag on every beat.
+* Every encoder codeword satisfies H·c = 0 and carries its information bits. The
+  check is computed in the testbench from the shift table it wrote, not from the
+  generator. The full codeword is rebuilt from the output, with shortened bits
+  zero and punctured bits taken from the input.
+* While an encoder codeword is queued, in the input, in the encoder or on the
+  output, the block is not idle. At every other idle cycle no clock-gate enable
+  and no RAM enable fires.
 * The first output beat of a job that found the block idle comes at most
-  ``iters·(C + 10) + 96`` cycles after the last beat of its LLR frame.
+  ``iters·(C + C' + 10) + 160`` cycles after the last beat of its LLR frame,
+  with ``C'`` the longest pass of the later jobs whose frames end before that
+  beat.
+* Every job leaves the decoded stream within its watchdog bound, see
+  `Progress watchdog`_.
+* A decode result and the job's TUSER report pass exactly when the hard decisions
+  written for the job satisfy H·c = 0, and the delivered information bits are
+  those hard decisions, see `Hard-decision monitor`_.
 * Every SLVERR of a table write, commit or ITER_LIMIT write equals the model's
   answer for the same access, and the ERR_STATUS and TAB_STATUS bits follow from
   the same answers.
 
+Hard-decision monitor
+---------------------
+
+A monitor bound into dj_out checks the pass rule on every decoded job without the
+reference model. It watches three interfaces of dj_out: the admissions from
+dj_sched, the hard-decision buffer writes and the decode results.
+
+The monitor keeps its own copy of every hard-decision buffer. A write names the
+buffer, the partition ``p`` and the column slot ``c``, and carries the hard
+decisions of block column ``c·P + p`` in lane order, so lane ``l`` is codeword bit
+``(c·P + p)·Z + l``. A later write of a column replaces an earlier one, so the
+copy holds the last iteration when the result arrives. A column of the code that
+has not been written since the buffer's previous result fails the test.
+
+When a decode result arrives, the monitor takes the job admitted to the named
+buffer and forms its codeword from the buffer, with shortened bits as 0 and lanes
+at or above ``Z`` left out. It computes H·c from the shifts that the testbench
+loaded into the job's code slot and bank. The result's pass bit must be 1 when
+every check row is satisfied and 0 when any row is not. When the job leaves the
+decoded stream, the same rule is applied to the pass bit in TUSER, and every
+delivered information bit must equal the hard decision at its codeword position.
+The completion entry is compared with TUSER by the scoreboard, so it is covered
+as well. The counts of these checks are printed at the end of every test.
+
+Progress watchdog
+-----------------
+
+Two checks in simulated cycles stop a hung design within a few thousand cycles,
+well ahead of the global limit of 400,000 cycles (``+MAX_CYCLES``), which stays as
+a backstop. Either prints ``TEST <name> FAIL watchdog: ...``.
+
+The oldest job that has not left the decoded stream must deliver its last beat
+within a bound counted from the later of its frame's last LLR beat and the last
+output beat of the job ahead of it. The bound is ``limit·(C + C_max + 10) + 160
++ beats``, where ``C_max = ceil(72 / P)`` allows for a partner job of the largest
+code and ``beats`` is the job's output beat count. Every cycle in which the
+testbench holds the decoded stream's TREADY low, or in which the completion queue
+is full and the job posts an entry, is added to the bound. A reject job gets 161
+cycles.
+
+While a pushed job has its frame sent or queued and has not left the decoded
+stream, some transfer or decode result must happen at least every 4,000 cycles
+(``+SILENT_LIMIT``). Transfers on the LLR, decoded and encoder streams, AXI4-Lite
+AW, W and B transfers and decode results count. Host reads do not, because the
+completion reader polls Q_STATUS while jobs run. Cycles in which the decoded
+stream is held by the testbench are not counted.
+
 Tests
 -----
 
-Each test runs on every build that can load its codes, with random backpressure
-on the decoded stream unless it says otherwise.
+Every test runs with random backpressure on the decoded stream unless it says
+otherwise.
 
 ==================== =================================================================== =============
 Test                 Stimulus                                                            Covers
@@ -176,7 +252,8 @@ t_regs               reset values, every register read and written              
 t_regs_ro_wo         writes of read-only and reads of write-only registers               registers
 t_clean              noiseless codewords of both reference codes                         smoke
 t_random             random traffic on several slots, modes, limits and SNRs             model match
-t_b2b                back-to-back jobs on different codes across a commit                corner case
+t_b2b                back-to-back jobs on two codes, one slot committed to a third code  corner case
+                     while six jobs are bound to its old bank
 t_sq_full            pushes to a full submission queue, retried                          R1
 t_cq_full            completion queue left full while the output is held                 ordering
 t_reject             invalid slot and mode 3 between valid jobs                          R1
@@ -184,11 +261,12 @@ t_commit_busy        commit while the old bank is bound, writes to the busy shad
 t_tab_range          out-of-range table writes and the index increment past the end      table
 t_commit_invalid     each commit validation rule, Nb = 2P - 1 included                   R4
 t_commit_twice       second commit before the old bank drains                            banks
-t_zero_llr           an all-zero-LLR frame                                               corner case
+t_zero_llr           all-zero-LLR frames on plain, shortened and punctured codes         corner case
 t_tied               LLR magnitudes from a small set, so minima tie inside a part        corner case
 t_interleave         one frame ends at iteration 1 while its partner runs to the limit   R2, corner
-t_out_stall          output held stalled for a whole frame                               corner case
-t_reset_queued       reset with jobs queued                                              reset
+t_out_stall          output held stalled for a whole frame, then long random holds       corner case
+t_out_stall_full     output held until every LLR and hard-decision buffer holds a frame  corner case
+t_reset_queued       reset with jobs queued and a job held on the decoded stream         reset
 t_reset_traffic      reset in mid-frame, the rest of the frame dropped as stray beats    reset
 t_reset_first        every port in the first cycle after reset                           reset
 t_et_shift           early termination and the LLR shift changed between pushes          R3
@@ -202,7 +280,59 @@ t_full_mode          one code in both modes                                     
 t_throughput         cycles per frame at 8 fixed iterations, both codes and modes        targets, R6
 t_activity           enables per frame with early termination against 8 iterations       targets
 t_stats              statistics counters against the model's results                     statistics
+t_enc_idle           encoder enables counted while encoding, none while idle             activity
+t_enc_codes          two codewords on every project code that loads on the build and on  encoder
+                     shortened and punctured versions, random input gaps and stalls
+t_enc_loopback       encoder output through the demodulator into the decoder at 7 dB,    encoder
+                     both reference codes, split and full min-sum mode
+t_enc_backpressure   random output stalls, output held for several codewords, input gaps corner case
+t_enc_b2b            codewords on two slots without a gap, one slot committed twice      banks
+t_enc_commit         commit with a codeword in flight, writes to its bank until its      banks
+                     last output beat
+t_enc_r10            generator and dense-row writes to another slot's shadow while the   R10
+                     encoder streams, each taken within its bound
+t_enc_length         short, long and single-beat encoder input                           errors
+t_enc_slot           encoder input on slots never loaded, with the interrupt             errors
+t_enc_stray          stray beats while idle and between codewords                        errors
+t_enc_reset          reset in mid-codeword, the rest dropped as stray beats              reset
+t_enc_reset_first    an encoder beat held through reset                                  reset
+t_enc_throughput     cycles per codeword with the input always valid and the output      targets
+                     always ready, both reference codes
 ==================== =================================================================== =============
+
+The corner cases of the requirements map to tests as follows. Each runs on the
+shipped build and on p2.
+
+=============================================== ==================== =====================================================
+Corner case                                     Test                 Asserted beyond the model match
+=============================================== ==================== =====================================================
+all-zero-LLR frame                              t_zero_llr           pass, zero data and no flips, one iteration with
+                                                                     early termination
+tied minima inside one partition                t_tied               every frame has row parts whose smallest input
+                                                                     magnitude is held by two or more edges
+back-to-back jobs on different codes across a   t_b2b                the shadow reads busy after the commit, and slot 0
+commit                                                               decodes at least three jobs of each code
+one interleaved frame ending at iteration 1     t_interleave         20 and 1 iterations, and the short frame's decode
+while its partner runs to the limit                                  result comes first
+output held stalled for a whole frame           t_out_stall,         TREADY low for 1,000 cycles with TVALID high while
+                                                t_out_stall_full     frames decode behind it, and with every buffer in
+                                                                     use the LLR stream stops after exactly 7 frames
+reset asserted with jobs queued                 t_reset_queued       at least two descriptors queued and a job held on
+                                                                     the stream at reset, nothing out after it
+=============================================== ==================== =====================================================
+
+Builds and seeds
+----------------
+
+CI runs every test on the shipped build with seed 1. The datapath tests
+(t_random, t_tied, t_interleave, t_full_mode, t_zero_llr, t_shortened,
+t_puncture, t_et_shift, t_limits, t_small_code, t_z_codes, t_b2b, t_out_stall,
+t_out_stall_full and t_reset_queued) also run on p2 with seed 2, and each of them
+on one of z64, m4 and m6 with seed 3, together with t_regs and t_clean on every
+test build. ``make test-matrix``, outside CI, runs every test on every build with
+seeds 1 to 3. A test in the known-failing list of the testbench makefile runs and
+is reported but does not fail CI. It stays in the list, with its reason, until
+it passes.
 
 Cover points
 ------------
@@ -223,6 +353,129 @@ completion bit                              set and clear, with the completion q
 output backpressure                         none, random, stalled for a whole frame
 reset                                       idle, with jobs queued, in mid-frame
 =========================================== =================================================
+
+Mutation testing
+----------------
+
+The test set is checked against deliberate one-line faults in the RTL, kept in
+``dv/mutants/mutants.tsv`` as old text, new text and the test that must fail.
+``dv/mutants/draw.sh`` draws the lines with ``shuf`` on a fixed random source,
+half in control units and half in datapath units, from the candidate lines that
+``dv/mutants/candidates.py`` lists, and each line takes the first operator of a
+fixed list that applies to it. The control units are dj_regs, dj_jobq, dj_codetab,
+dj_stats, dj_sched, dj_out, dj_fifo and dj_enc_in, and every other unit counts as
+datapath. The table is committed before any run. A later draw only adds rows,
+and a row leaves the table only when its line is gone or the fault does not
+build. A test column may be changed to a test that is meant to catch the fault.
+
+Faults are applied to copies of the tree and never to ``rtl/``. The runner
+(``make mutants`` for every row, ``make mutants-ci`` for the units listed in
+``dv/mutants/ci_units.txt``) takes one snapshot of the tree and makes a schema
+copy of it, in which each row that can be switched at run time is rewritten as
+a choice between its new and its old text. The choice reads a package variable
+that is set once from the plusarg ``+MUTANT=<id>`` and exists only in that copy,
+so one build serves every row. A statement wrapped over several lines is joined
+onto its first line first.
+
+====================== ==========================================================
+Line                   Schema form
+====================== ==========================================================
+procedural statement   ``begin if (sel) <new> else <old> end``
+continuous assignment  ``assign <lhs> = sel ? (<new value>) : (<old value>);``
+``if`` condition        ``if (sel ? |(<new>) : |(<old>))``
+====================== ==========================================================
+
+The reduction in the ``if`` form keeps each condition self-determined, as in the
+original line. A continuous assignment whose fault drops a ``!`` is not
+rewritten, because the wider operand would change the context width of the other
+branch. Such a row, a row on a declaration or a labelled generate condition, a
+row that shares its statement with another row, and a row whose schema line
+breaks the build each get a copy of their own, which is built separately.
+
+The Verilator flags and file lists are read from the snapshot's testbench
+makefile, with warnings made non-fatal because a fault may well trip lint.
+Every selected test also runs on the schema build with no row selected, which is
+the unmutated design, in the same pool as the faults. A row is judged only when
+its test passes there.
+
+================== ================================================================
+Verdict            Meaning
+================== ================================================================
+KILLED             the test fails with the fault, by a check, an assertion or a
+                   testbench watchdog in simulated cycles
+SURVIVED           the test passes, and the run fails
+KNOWN-SURVIVED     the test passes and the row is listed in
+                   ``dv/mutants/known_survivors.txt`` with its reason
+EQUIVALENT         the test passes and the waiver column records an equivalence proof
+WAIVED             the test passes and the waiver column gives a reason (two rows at most)
+TIMEOUT            the wall-clock limit of 900 s per test ran out, which is no kill and
+                   fails the run
+NOBUILD            the copy of its own did not build, which is no kill
+GONE               the line is no longer in the file
+FAIL               the test fails on the unmutated design, and the run fails
+KNOWN-FAIL         the test fails on the unmutated design and is in the testbench's
+                   known-failing list, so the row waits for that test to be fixed
+================== ================================================================
+
+Results
+~~~~~~~
+
+The last full run covered rows M01 to M30 on the tree with the encoder and the
+progress watchdog in place. 27 rows were killed, 6 of them (M09, M10, M20, M26,
+M27, M29) through the progress watchdog. Every other row is listed below.
+
+===== ============ =============== ================ ===============================================
+Row   Unit         Test            Verdict          Reason
+===== ============ =============== ================ ===============================================
+M02   dj_codetab   tab_range       EQUIVALENT       ready high without a request, read only with a
+                                                    valid, proved by eqy
+M17   dj_llrin     clean           KNOWN-SURVIVED   changes only gearbox entries above the count,
+                                                    proof undecided
+M22   dj_llrin     out_stall_full  KNOWN-FAIL       the test fails unmutated (the LLR stream stops
+                                                    after 6 frames with one buffer free)
+===== ============ =============== ================ ===============================================
+
+M16 (the intake frame-valid register) is gone from the current tree, where a FIFO
+holds the frames, and leaves the table once that change is in. Rows M31 to M34
+were drawn for the encoder units (dj_enc_in, dj_enc_core and dj_enc_out) and
+have not been run.
+
+Run time
+~~~~~~~~
+
+One schema build replaces a build per row, and the test runs are short, because
+the progress watchdog stops a row that hangs the design within seconds. On the
+shared development machine (load average near 20 on 8 cores) the schema build
+of the shipped testbench took 36 minutes with two compile jobs, and the 39 test
+runs of the 30 rows (9 unmutated, 30 with a fault) took 110 s two at a time, each
+between 2 and 18 s. The whole run used 26 minutes of processor time. It has not
+been timed on a free 8-core machine. Hierarchical verilation of dj_part was not
+adopted, because the four partitions differ in their ``PART`` parameter, so each
+is converted and compiled as a block of its own. The compiler cache stays on for
+copies of their own, but it cannot help the single schema build of a fresh tree,
+and its effect was not measured.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``make mutants-equiv`` runs every proof in ``dv/mutants/eqy`` with eqy. Each
+proof runs in a folder of its own, with the tree as it is under ``gold/`` and the
+tree with its row applied under ``gate/``. The designs are read with
+``SYNTHESIS`` defined, so the SRAM macros are boxes whose inputs are compared,
+and the library clock gate is read as a functional model so that gated registers
+become registers with an enable (``formalff -declockgate``). A proof passes only
+when every partition is proved. An unproved or undecided partition, or a run past
+``EQUIV_TIMEOUT``, fails the target. Each process is limited to
+``EQUIV_MEMORY_MB`` of memory (6,000 by default).
+
+===== ========================================================== =========================================
+Row   Scope                                                      Result
+===== ========================================================== =========================================
+M02   dj_regs and dj_codetab connected as in the top level        proved, 211 partitions, 37 minutes with
+      (``dv/mutants/eqy/dj_tab_pair.sv``), shipped configuration  two jobs on a loaded machine
+M17   dj_llrin, shipped configuration, with the gearbox entries   undecided, the pdr engine ran 33 minutes
+      and the count in one partition for the pdr engine           on the gearbox partition and was stopped
+===== ========================================================== =========================================
 
 Model self-test
 ---------------
@@ -279,3 +532,83 @@ values as their defaults (``k_split`` 2, ``k_full`` 5, ``llr_shift`` 2), so a
 testbench demodulator that reproduces this quantization sends ``2y/σ²`` in
 steps of 1/8. The figures come from one run of 51 minutes on a shared machine
 with other jobs running, above the 30 minutes planned for it.
+
+Simulation performance
+----------------------
+
+``make sim-speed`` runs test ``random`` with seed 1 (14,102 cycles) on the
+shipped build and prints the simulated cycles per second of wall time. The
+model process is included, because the testbench waits for each of its replies.
+
+The simulator evaluates every combinational block of the four partitions once
+per clock cycle, whether or not a gated register group loads, so the cost of a
+cycle hardly depends on activity. The profile below was taken with ``perf
+record`` on that test, on the build as compiled by Verilator's defaults, with
+OpenBLAS limited to one thread. Shares are of all CPU samples of the run.
+
+=============================== ======= ==================================================
+Part                            Share   Content
+=============================== ======= ==================================================
+datapath                        52 %    check-node accumulators, alpha generation,
+                                        shifters, APP sums and beta, once per cycle
+assertion helper loops          17 %    ``always_comb`` loops over 480 lanes in dj_agen,
+                                        dj_mexch, dj_vnu and dj_cnu
+wide-word library calls         10 %    insert, zero and shift helpers left out of line
+                                        at ``-Os``
+scheduler                       5 %     about 270 gated-clock triggers, each evaluated
+                                        about 12 times per cycle
+clock-gate latches              1 %     latch update of dj_clkgate
+testbench and monitors          1 %
+reference model (Python)        12 %
+=============================== ======= ==================================================
+
+The helper loops run 80 iterations per row, above Verilator's unroll limit of
+64, so they execute with computed indices into wide vectors. Rewritten as
+per-lane flags, the same checks gained nothing, because Verilator then inlines
+the flags into the assertion and samples every vector behind it at each time
+step. Keeping the result bit as a public signal avoids the sampling but adds a
+fifth to the generated C++, so the loops are kept.
+
+The clock gate keeps its latch model. A cycle-equivalent model still needs one
+trigger per gated register group, which is where the gating cost lies, and the
+latch itself costs about 1 %.
+
+Settings
+~~~~~~~~
+
+======================================== ==================================================
+Setting                                  Reason
+======================================== ==================================================
+``OPENBLAS_NUM_THREADS=1``               NumPy's OpenBLAS otherwise starts a busy-waiting
+                                         thread per core in every model process, which
+                                         took about a third of the wall time of a test
+``-MAKEFLAGS OPT_FAST=-O2``              inlines the wide-word helpers, about 12 % less
+                                         simulator CPU time for about 12 % more compile
+                                         time
+assertions and initial state             ``--assert``, ``--x-assign unique`` and
+                                         ``--x-initial unique`` are kept
+no ``--threads``                         CI runs one test per core
+no ccache for the testbench builds       Verilator writes the model into as many large
+                                         files as there are build jobs, and any RTL edit
+                                         changes them, so only the runtime library
+                                         (about 19 s of CPU per build) could hit
+======================================== ==================================================
+
+============================================ =============== ===============
+Build and setting (test ``random``, seed 1)  Wall time       Cycles per s
+============================================ =============== ===============
+``-Os``, OpenBLAS threads per core           7.5 to 8.0 s    1,790
+``-Os``, one OpenBLAS thread                 5.2 to 5.5 s    2,600
+``-O2``, one OpenBLAS thread                 3.8 to 5.2 s    2,700 to 3,700
+============================================ =============== ===============
+
+The figures come from a shared machine with other builds running, so they vary
+by about 20 %. The target of four times the first figure is not reached. The
+remaining time is in the datapath evaluation itself.
+
+Lint and the five testbench builds run in one job pool (``make
+lint-tb-build``), sized to the cores and to the available memory at 3 GB per
+job, the peak of one testbench build compiling with two jobs at ``-O2``. ``make
+lint`` alone counts 1.5 GB per job, the peak of one Verilator conversion.
+``.ci/run`` prints a ``TIME`` line with the wall time of each stage and of the
+whole run.
