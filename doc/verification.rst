@@ -420,9 +420,10 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The last full run covered rows M01 to M30 on the tree with the encoder and the
-progress watchdog in place. 27 rows were killed, 6 of them (M09, M10, M20, M26,
-M27, M29) through the progress watchdog. Every other row is listed below.
+The CI run of the units whose own tests pass covered rows M01 to M34 in one
+schema build of the shipped testbench. 29 rows were killed, 6 of them (M09, M10,
+M20, M26, M27, M29) by the progress watchdog and M22 by test ``out_stall_full``.
+The other rows are listed below.
 
 ===== ============ =============== ================ ===============================================
 Row   Unit         Test            Verdict          Reason
@@ -431,29 +432,29 @@ M02   dj_codetab   tab_range       EQUIVALENT       ready high without a request
                                                     valid, proved by eqy
 M17   dj_llrin     clean           KNOWN-SURVIVED   changes only gearbox entries above the count,
                                                     proof undecided
-M22   dj_llrin     out_stall_full  KNOWN-FAIL       the test fails unmutated (the LLR stream stops
-                                                    after 6 frames with one buffer free)
+M36   dj_enc_in    enc_length      WAIVED           a committed code has Z at most L, so a column
+                                                    needs at most L bits and both arms of the
+                                                    ready compare agree
 ===== ============ =============== ================ ===============================================
 
-M16 (the intake frame-valid register) is gone from the current tree, where a FIFO
-holds the frames, and leaves the table once that change is in. Rows M31 to M34
-were drawn for the encoder units (dj_enc_in, dj_enc_core and dj_enc_out) and
-have not been run.
+Rows M16, M31 and M32 left the table because their lines are gone: the intake's
+frame register became a queue, and the encoder intake's ready logic was
+registered. M35 and M36 were drawn afterwards for dj_enc_in and run on their
+own: M35 was killed by ``enc_length``, and M36 survived. An eqy proof of M36
+failed only because it leaves the column width free, and its counterexample
+needs a width of 200 bits, which no accepted code has, so the row is waived.
 
 Run time
 ~~~~~~~~
 
 One schema build replaces a build per row, and the test runs are short, because
-the progress watchdog stops a row that hangs the design within seconds. On the
-shared development machine (load average near 20 on 8 cores) the schema build
-of the shipped testbench took 36 minutes with two compile jobs, and the 39 test
-runs of the 30 rows (9 unmutated, 30 with a fault) took 110 s two at a time, each
-between 2 and 18 s. The whole run used 26 minutes of processor time. It has not
-been timed on a free 8-core machine. Hierarchical verilation of dj_part was not
-adopted, because the four partitions differ in their ``PART`` parameter, so each
-is converted and compiled as a block of its own. The compiler cache stays on for
-copies of their own, but it cannot help the single schema build of a fresh tree,
-and its effect was not measured.
+the progress watchdog stops a row that hangs the design within seconds. In the
+CI run on 6 cores, with a second CI run on the other 2 cores of the machine, the
+mutant stage took 3 minutes 20 seconds, most of it the schema build. Hierarchical
+verilation of dj_part was not adopted, because the four partitions differ in
+their ``PART`` parameter, so each is converted and compiled as a block of its
+own. The compiler cache stays on for copies of their own, but it cannot help the
+single schema build of a fresh tree, and its effect was not measured.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -476,6 +477,10 @@ M02   dj_regs and dj_codetab connected as in the top level        proved, 211 pa
 M17   dj_llrin, shipped configuration, with the gearbox entries   undecided, the pdr engine ran 33 minutes
       and the count in one partition for the pdr engine           on the gearbox partition and was stopped
 ===== ========================================================== =========================================
+
+A proof of M32 (an encoder intake compare, ``>`` against ``>=`` where both arms
+are equal at equality) passed with 77 partitions in 64 s, but its line has since
+left the design, so the row and its proof were removed.
 
 Model self-test
 ---------------
