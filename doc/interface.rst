@@ -292,7 +292,8 @@ ERR_STATUS bit 3. Within an open frame TUSER is ignored, and the frame ends at
 TLAST.
 
 TREADY is low while the submission queue is empty, while no LLR buffer is free,
-and during reset. It can also be low for a few cycles between frames, and for
+and during reset. It can also be low while three loaded frames, reject jobs
+included, wait for admission to decoding, for a few cycles between frames, and for
 small circulants while a beat is spread over several block columns, so a source
 must not rely on it otherwise. A frame whose TLAST comes early is short: its missing LLRs are
 zero. A frame with no TLAST on beat ``ceil(T / 64)`` is long: its extra beats are
