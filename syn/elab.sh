@@ -16,16 +16,8 @@ fail() {
 command -v yosys > /dev/null || fail "yosys not found"
 
 # file list
-[ -f rtl/dj_ldpc.f ] || fail "rtl/dj_ldpc.f missing"
-files=()
-while read -r line; do
-  line=${line%%#*}
-  line=${line//[[:space:]]/}
-  [ -n "$line" ] || continue
-  [ -f "$line" ] || fail "missing file $line"
-  files+=("$line")
-done < rtl/dj_ldpc.f
-[ "${#files[@]}" -gt 0 ] || fail "empty file list"
+source syn/file_list.sh
+read_file_list
 [ -f dv/lint/dj_build_top.sv ] || fail "dv/lint/dj_build_top.sv missing"
 files+=(dv/lint/dj_build_top.sv)
 

@@ -54,16 +54,8 @@ for macro in "${macros[@]}"; do
 done
 
 # file list
-[ -f rtl/dj_ldpc.f ] || fail "rtl/dj_ldpc.f missing"
-files=()
-while read -r line; do
-  line=${line%%#*}
-  line=${line//[[:space:]]/}
-  [ -n "$line" ] || continue
-  [ -f "$line" ] || fail "missing file $line"
-  files+=("$line")
-done < rtl/dj_ldpc.f
-[ "${#files[@]}" -gt 0 ] || fail "empty file list"
+source syn/file_list.sh
+read_file_list
 
 slang_options=""
 case $top in
