@@ -52,6 +52,11 @@ register what it needs when the job starts. Shifts live in a two-port RAM with
 one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
 column slot. The row is read in stage I and is available in stage R.
 
+A commit is answered one cycle after it reaches dj_codetab. The shadow's
+validation, a multiply and a set of compares behind a 16-way bank select, is
+registered in that cycle, because in one cycle with dj_regs' address decode and
+response logic it left only 0.22 ns of slack before layout.
+
 Job flow
 --------
 

@@ -437,7 +437,8 @@ M36   dj_enc_in    enc_length      WAIVED           a committed code has Z at mo
                                                     ready compare agree
 ===== ============ =============== ================ ===============================================
 
-Rows M16, M31 and M32 left the table because their lines are gone: the intake's
+Rows M12, M16, M31 and M32 left the table because their lines are gone: the
+code table's commit check was given a register stage of its own, the intake's
 frame register became a queue, and the encoder intake's ready logic was
 registered. M35 and M36 were drawn afterwards for dj_enc_in and run on their
 own: M35 was killed by ``enc_length``, and M36 survived. An eqy proof of M36

@@ -85,10 +85,10 @@ module dj_codetab
 
   localparam int unsigned K_MAX = 8;
 
-  dj_code_t              code_q       [CODES] [2];
-  logic     [       1:0] bank_valid_q [CODES];
+  dj_code_t              code_q           [CODES] [2];
+  logic     [       1:0] bank_valid_q     [CODES];
   logic     [ CODES-1:0] active_q;
-  logic     [ REF_W-1:0] ref_q        [CODES] [2];
+  logic     [ REF_W-1:0] ref_q            [CODES] [2];
 
   // request decode
   logic     [SLOT_W-1:0] req_code;
@@ -100,6 +100,8 @@ module dj_codetab
   logic                  req_write;
   logic                  req_err;
   logic                  commit_ok;
+  logic                  commit_ok_q;
+  logic                  commit_checked_q;
   logic                  commit_flip;
   logic                  write_any;
   logic                  write_param;
@@ -184,13 +186,26 @@ module dj_codetab
 
   assign commit_ok = params_ok(code_q[req_code][req_bank]);
 
+  // A commit is answered one cycle after its check. The check and its multiply would
+  // otherwise sit in one path from the register file's address decode back into its
+  // response registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_checked_q <= 1'b0;
+      commit_ok_q      <= 1'b0;
+    end else begin
+      commit_checked_q <= req_commit && !commit_checked_q;
+      commit_ok_q      <= commit_ok;
+    end
+  end
+
   // an erroneous write is answered at once, a good one waits for the encoder to leave the RAM
   always_comb begin
     req_err = 1'b0;
     tab_req_ready_o = 1'b0;
     if (req_commit) begin
-      req_err = !commit_ok;
-      tab_req_ready_o = 1'b1;
+      req_err = commit_checked_q && !commit_ok_q;
+      tab_req_ready_o = commit_checked_q;
     end else if (req_write) begin
       req_err = !req_in_range || req_busy;
       tab_req_ready_o = req_err || !req_ram_wait;
@@ -203,7 +218,7 @@ module dj_codetab
   assign enc_hold_o = req_write && req_in_range && !req_busy
       && ((tab_req_i.region == TAB_GEN) || (tab_req_i.region == TAB_DENSE));
 
-  assign commit_flip = req_commit && commit_ok;
+  assign commit_flip = req_commit && commit_checked_q && commit_ok_q;
   assign write_any = req_write && tab_req_ready_o && !req_err;
   assign write_param = write_any && (tab_req_i.region == TAB_PARAM);
   assign write_shift = write_any && (tab_req_i.region == TAB_SHIFT);
@@ -427,6 +442,10 @@ module dj_codetab
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q != $past(active_q) |-> $past(commit_flip)
       && (active_q ^ $past(active_q)) == (CODES'(1) << $past(req_code)));
+
+  commit_held_through_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_checked_q |-> req_commit);
 
   committed_bank_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
