@@ -10,28 +10,29 @@ the other slot issues, which hides the loop latency of the check update.
 Units
 -----
 
-=========== ================================================================================
-Unit        Role
-=========== ================================================================================
-dj_regs     AXI4-Lite slave, registers, error status, interrupt, code-table access port
-dj_jobq     submission queue with validation and binding at push, completion queue
-dj_codetab  code slots, two banks each, parameters in flops, shift, generator and dense-row RAMs,
-            commit, bank reference counts
-dj_llrin    LLR intake, requantization, gearbox into block-column words, LLR frame buffers
-dj_sched    admission, pass issue for two slots, iteration count, termination, results
-dj_part     one partition: α generation, forward rotate, VNU lanes, reverse rotate, CNU
-dj_shift    circulant rotate of one block-column word, one pipeline stage
-dj_vnu      the variable-node lanes of one partition (two stages)
-dj_cnu      row accumulators, row state of both slots, edge-sign memory
-dj_synd     cross-partition sign and parity exchange, syndrome, flip count
-dj_mexch    minimum merge of full min-sum mode across the partitions, two compare levels
-dj_out      admission-order list, hard-decision buffers, information-bit extraction, output
-dj_stats    statistics counters
-dj_enc      encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
-dj_enc_in   encoder input stream, bank binding, length check, gearbox into information columns
-dj_enc_core staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
-dj_enc_out  information-column RAM, transmitted-order walk, gearbox, encoder output stream
-=========== ================================================================================
+============ ================================================================================
+Unit         Role
+============ ================================================================================
+dj_regs      AXI4-Lite slave, registers, error status, interrupt, code-table access port
+dj_jobq      submission queue with validation and binding at push, completion queue
+dj_codetab   code slots, two banks each, parameters in flops, shift, generator and dense-row RAMs,
+             commit, bank reference counts
+dj_llrin     LLR intake, requantization, gearbox into block-column words, LLR frame buffers
+dj_sched     admission, pass issue for two slots, iteration count, termination, results
+dj_part      one partition: α generation, forward rotate, VNU lanes, reverse rotate, CNU
+dj_shift     circulant rotate of one block-column word, one pipeline stage
+dj_vnu       the variable-node lanes of one partition (two stages)
+dj_cnu       row accumulators, row state of both slots, edge-sign memory
+dj_synd      cross-partition sign and parity exchange, syndrome, flip count
+dj_mexch     minimum merge of full min-sum mode across the partitions, two compare levels
+dj_out       admission-order list, hard-decision buffers, information-bit extraction, output
+dj_beat_pack lane alignment, gearbox and output beat register of dj_out and dj_enc_out
+dj_stats     statistics counters
+dj_enc       encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
+dj_enc_in    encoder input stream, bank binding, length check, gearbox into information columns
+dj_enc_core  staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
+dj_enc_out   information-column RAM, transmitted-order walk, gearbox, encoder output stream
+============ ================================================================================
 
 Shared types are in ``dj_pkg``: the descriptor ``dj_desc_t``, the job context
 ``dj_job_t``, the loaded frame ``dj_frame_t``, the admission record
@@ -185,6 +186,47 @@ cycles of margin per pass. The reference codes need 12 cycles (``R = 1`` and
 ``W = 2`` at ``Z = 73``). The worst case is a code with a small ``Z`` and 72
 block columns, where both walks run over every column.
 
+Output packing
+--------------
+
+dj_out and dj_enc_out each walk their block columns and read one word per step
+into a stage B register. Both hand that word to dj_beat_pack, which packs the
+kept lanes of consecutive words into 128-bit beats. Each word comes with its
+lowest kept lane, its number of kept lanes and flags for the first and last word
+of a frame or codeword.
+
+===== ================================================================================
+Stage Work
+===== ================================================================================
+W     the word is registered, because the RAM read leaves no time for the lane shift
+C     the word is shifted down by its lowest kept lane, masked to its count and registered
+G     the bits are placed above those held in the accumulator (at most 127), and a beat
+      is loaded into the output register once 128 bits are gathered or the last word
+      arrives
+===== ================================================================================
+
+The first word of a frame or codeword starts from an empty accumulator. When the
+last word completes a beat and leaves bits over, those bits follow as a last beat
+of their own (the flush) as soon as the output register is free. The output
+register holds a beat until TREADY, and with TREADY high the packer takes one
+word per cycle. dj_out sends the single all-zero beat of a reject job through
+``zero_beat_i``, which may be raised only while ``idle_o`` is high. dj_enc_out
+ties it low.
+
+================================= ========= ============================================================
+Port                              Direction Meaning
+================================= ========= ============================================================
+``b_valid_i``, ``b_ready_o``      in, out   handshake of the stage B word
+``b_word_i``                      in        the stage B word in lane order
+``b_lo_i``, ``b_count_i``         in        lowest kept lane and number of kept lanes
+``b_first_i``, ``b_last_i``       in        first and last word of a frame or codeword
+``zero_beat_i``                   in        loads an all-zero beat with TLAST set
+``beat_valid_o``, ``beat_data_o`` out       TVALID and TDATA of the stream
+``beat_last_o``                   out       TLAST of the stream
+``beat_ready_i``                  in        TREADY of the stream
+``idle_o``                        out       no word in stages W and C, no flush pending and no beat held
+================================= ========= ============================================================
+
 Encoder
 -------
 
@@ -286,7 +328,7 @@ accumulators                 6 x 80 flops, a gate each  every row, block rows be
 fix register                 480 flops                  move and each dense row
 codeword records             five records               once per codeword
 information RAM              213 x 80, two-port         one write and one read per column
-output alignment and gearbox 80 + 80 + 127 + 128 flops  as in dj_out
+output packing               80 + 80 + 127 + 128 flops  as in dj_out
 ============================ ========================== ===================================
 
 Activity

@@ -16,6 +16,7 @@ rtl/dj_vnu.sv
 rtl/dj_cnu.sv
 rtl/dj_part.sv
 rtl/dj_synd.sv
+rtl/dj_beat_pack.sv
 rtl/dj_out.sv
 rtl/dj_mexch.sv
 rtl/dj_enc_pkg.sv

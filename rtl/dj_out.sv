@@ -45,11 +45,6 @@ module dj_out
   localparam int unsigned LIST_DEPTH = 2 * BUFS;
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
   localparam int unsigned COUNT_W = Z_W;
-  localparam int unsigned BEAT_W = OUT_DATA_W;
-  localparam int unsigned FILL_W = $clog2(BEAT_W);
-  localparam int unsigned SUM_W = FILL_W + 1;
-  localparam int unsigned ACC_W = BEAT_W - 1;
-  localparam int unsigned MERGE_W = ACC_W + LANES;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -225,7 +220,7 @@ module dj_out
   logic                    step;
   logic                    fire;
   logic                    b_valid_q;
-  logic                    w_advance;
+  logic                    b_ready;
 
   // shortened lanes of this column, the first n_short kept bits overall
   assign skip = (short_left_q > NSHORT_W'(kept_q)) ? kept_q : short_left_q[Z_W-1:0];
@@ -248,7 +243,7 @@ module dj_out
   assign item_part = item_col[PART_W-1:0];
 
   // a fully shortened column is stepped over without a read or a pipeline slot
-  assign step = item_valid && ((item_count == '0) || !b_valid_q || w_advance);
+  assign step = item_valid && ((item_count == '0) || !b_valid_q || b_ready);
   assign fire = step && (item_count != '0);
   assign rd_addr = base_q + HD_ADDR_W'(item_col >> PART_W);
 
@@ -310,9 +305,6 @@ module dj_out
   logic [COUNT_W-1:0] b_count_q;
   logic               b_first_q;
   logic               b_last_q;
-  logic               b_advance;
-  logic               w_valid_q;
-  logic               c_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +314,7 @@ module dj_out
       b_count_q <= '0;
       b_first_q <= 1'b0;
       b_last_q  <= 1'b0;
-    end else if (!b_valid_q || w_advance) begin
+    end else if (!b_valid_q || b_ready) begin
       b_valid_q <= fire;
       if (fire) begin
         b_part_q  <= item_part;
@@ -334,214 +326,43 @@ module dj_out
     end
   end
 
-  assign b_advance = b_valid_q && w_advance;
+  // alignment, gearbox and output beat
+  logic                  beat_valid;
+  logic [OUT_DATA_W-1:0] beat_data;
+  logic                  beat_last;
+  logic                  pack_idle;
 
-  // stage w, selected word
-  logic [    Z_W-1:0] w_lo_q;
-  logic [COUNT_W-1:0] w_count_q;
-  logic               w_first_q;
-  logic               w_last_q;
-  logic [  LANES-1:0] w_word_q;
-  logic [  LANES-1:0] w_mask;
-  logic [  LANES-1:0] w_bits;
-  logic               w_word_clk;
-
-  // the macro read time leaves no room for the lane shift, so the word is registered first
-  dj_clkgate #(
-      .BITS(LANES)
-  ) u_word_gate (
-      .clk_i    (clk_i),
-      .en_i     (b_advance),
-      .test_en_i(1'b0),
-      .clk_o    (w_word_clk)
+  dj_beat_pack #(
+      .LANES (LANES),
+      .BEAT_W(OUT_DATA_W)
+  ) u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .b_valid_i   (b_valid_q),
+      .b_ready_o   (b_ready),
+      .b_word_i    (rd_data[b_part_q]),
+      .b_lo_i      (b_lo_q),
+      .b_count_i   (b_count_q),
+      .b_first_i   (b_first_q),
+      .b_last_i    (b_last_q),
+      .zero_beat_i (start_reject),
+      .beat_valid_o(beat_valid),
+      .beat_data_o (beat_data),
+      .beat_last_o (beat_last),
+      .beat_ready_i(m_out_ready_i),
+      .idle_o      (pack_idle)
   );
-
-  always_ff @(posedge w_word_clk) begin
-    w_word_q <= rd_data[b_part_q];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_lo_q    <= '0;
-      w_count_q <= '0;
-      w_first_q <= 1'b0;
-      w_last_q  <= 1'b0;
-    end else if (w_advance) begin
-      w_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        w_lo_q    <= b_lo_q;
-        w_count_q <= b_count_q;
-        w_first_q <= b_first_q;
-        w_last_q  <= b_last_q;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      w_mask[lane] = (COUNT_W'(lane) < w_count_q);
-    end
-  end
-
-  // lanes below lo are shortened, lanes past the count are stale or beyond Z
-  assign w_bits = (w_word_q >> w_lo_q) & w_mask;
-  assign w_advance = !w_valid_q || c_advance;
-
-  // stage c, aligned bits
-  logic               c_valid_q;
-  logic [COUNT_W-1:0] c_count_q;
-  logic               c_first_q;
-  logic               c_last_q;
-  logic [  LANES-1:0] c_bits_q;
-  logic               c_bits_clk;
-
-  dj_clkgate #(
-      .BITS(LANES)
-  ) u_bits_gate (
-      .clk_i    (clk_i),
-      .en_i     (w_valid_q && c_advance),
-      .test_en_i(1'b0),
-      .clk_o    (c_bits_clk)
-  );
-
-  always_ff @(posedge c_bits_clk) begin
-    c_bits_q <= w_bits;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-      c_count_q <= '0;
-      c_first_q <= 1'b0;
-      c_last_q  <= 1'b0;
-    end else if (c_advance) begin
-      c_valid_q <= w_valid_q;
-      if (w_valid_q) begin
-        c_count_q <= w_count_q;
-        c_first_q <= w_first_q;
-        c_last_q  <= w_last_q;
-      end
-    end
-  end
-
-  // gearbox
-  logic [  ACC_W-1:0] acc_q;
-  logic [ FILL_W-1:0] fill_q;
-  logic               flush_q;
-  logic [  ACC_W-1:0] ins_acc;
-  logic [ FILL_W-1:0] ins_fill;
-  logic [MERGE_W-1:0] merged;
-  logic [  SUM_W-1:0] sum;
-  logic               beat_full;
-  logic               beat_tail;
-  logic               gear_beat;
-  logic               gear_take;
-  logic               out_valid_q;
-  logic               out_accept;
-  logic               acc_clk;
-
-  // a job starts from an empty accumulator, whatever the previous job left
-  assign ins_acc = c_first_q ? '0 : acc_q;
-  assign ins_fill = c_first_q ? '0 : fill_q;
-  assign merged = MERGE_W'(ins_acc) | (MERGE_W'(c_bits_q) << ins_fill);
-  assign sum = SUM_W'(ins_fill) + SUM_W'(c_count_q);
-  assign beat_full = sum[FILL_W];
-  assign beat_tail = (sum[FILL_W-1:0] != '0);
-  assign gear_beat = beat_full || c_last_q;
-  assign out_accept = !out_valid_q || m_out_ready_i;
-  assign gear_take = c_valid_q && (!gear_beat || out_accept);
-  assign c_advance = !c_valid_q || gear_take;
-
-  dj_clkgate #(
-      .BITS(ACC_W)
-  ) u_acc_gate (
-      .clk_i    (clk_i),
-      .en_i     (gear_take),
-      .test_en_i(1'b0),
-      .clk_o    (acc_clk)
-  );
-
-  always_ff @(posedge acc_clk) begin
-    if (beat_full) begin
-      acc_q <= ACC_W'(merged >> BEAT_W);
-    end else begin
-      acc_q <= merged[ACC_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q  <= '0;
-      flush_q <= 1'b0;
-    end else begin
-      if (gear_take) begin
-        fill_q  <= sum[FILL_W-1:0];
-        flush_q <= c_last_q && beat_full && beat_tail;
-      end else if (flush_q && out_accept) begin
-        flush_q <= 1'b0;
-      end
-    end
-  end
-
-  // output beat
-  logic              out_load;
-  logic [BEAT_W-1:0] out_data;
-  logic              out_last;
-  logic [BEAT_W-1:0] out_data_q;
-  logic              out_last_q;
-  logic              out_clk;
-
-  assign out_load = (gear_take && gear_beat) || (flush_q && out_accept) || start_reject;
-
-  always_comb begin
-    if (flush_q) begin
-      out_data = BEAT_W'(acc_q);
-      out_last = 1'b1;
-    end else if (start_reject) begin
-      out_data = '0;
-      out_last = 1'b1;
-    end else begin
-      out_data = merged[BEAT_W-1:0];
-      out_last = c_last_q && !(beat_full && beat_tail);
-    end
-  end
-
-  dj_clkgate #(
-      .BITS(BEAT_W)
-  ) u_out_gate (
-      .clk_i    (clk_i),
-      .en_i     (out_load),
-      .test_en_i(1'b0),
-      .clk_o    (out_clk)
-  );
-
-  always_ff @(posedge out_clk) begin
-    out_data_q <= out_data;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_last_q  <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-      out_last_q  <= out_last;
-    end else if (m_out_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
-  end
 
   always_comb begin
     m_out_o        = '0;
-    m_out_o.tvalid = out_valid_q;
-    m_out_o.tdata  = out_data_q;
+    m_out_o.tvalid = beat_valid;
+    m_out_o.tdata  = beat_data;
     m_out_o.tuser  = cpl_q;
-    m_out_o.tlast  = out_last_q;
+    m_out_o.tlast  = beat_last;
   end
 
   // release at the last beat
-  assign last_xfer = out_valid_q && m_out_ready_i && out_last_q;
+  assign last_xfer = beat_valid && m_out_ready_i && beat_last;
   assign list_pop = last_xfer;
 
   assign hd_free_o = last_xfer && !list_head.job.reject;
@@ -589,7 +410,6 @@ module dj_out
 
   initial begin
     assert (PARTS >= 2 && (PARTS & (PARTS - 1)) == 0);
-    assert (LANES <= BEAT_W);
     assert (NFIX_MAX == 2 ** $clog2(NFIX_MAX));
   end
 
@@ -642,15 +462,11 @@ module dj_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_push_o |-> !cq_full_i);
 
   start_with_output_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !out_valid_q && !flush_q);
-
-  flush_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_q |-> !c_valid_q && !w_valid_q && !b_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> pack_idle);
 
   idle_pipeline_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == ST_IDLE |-> !b_valid_q && !w_valid_q && !c_valid_q && !out_valid_q);
+      state_q == ST_IDLE |-> !b_valid_q && pack_idle);
 
   release_only_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
