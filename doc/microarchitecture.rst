@@ -342,3 +342,65 @@ every RAM read or write. The testbench measures it by binding a monitor into
 these wrappers, and it checks that none of them is enabled while the block is
 idle. Host writes into the code table are not datapath activity, so the idle
 check leaves out the cycles of a host access.
+
+Layout
+------
+
+The block is laid out unit by unit with the stock OpenROAD flow for IHP SG13G2
+(``make pnr``). Every unit in the table of units is its own top except dj_part and
+dj_enc, which only join their units, and all units share one flow configuration
+and one constraint file at 10.417 ns. The FIFO, RAM wrappers, clock gate and
+reset synchronizer are laid out inside the units that use them. A unit is run at the
+shipped size unless it synthesizes to more than 40,000 cells, in which case it is
+run with fewer lanes. The other fields of the build stay at their shipped
+values, so the SRAM macros keep their type and only their count changes.
+
+=========== ============ =====================================
+Unit        Lanes        Reason
+=========== ============ =====================================
+dj_cnu      20           76,837 cells at 80 lanes
+dj_enc_core 20           11,360 flops of staging and engines at 80 lanes
+dj_vnu      40           48,558 cells at 80 lanes
+dj_agen     40           43,783 cells at 80 lanes
+dj_mexch    20           94,491 cells at 80 lanes
+=========== ============ =====================================
+
+The core is filled to 35% with a margin of 25 µm, because the core ring of the
+platform leaves its via stacks within spacing of the edge pins at the default
+margin. The flow places the macros with a halo of 30 µm. Their supply pins are
+vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1 grid,
+and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns.
+
+A unit passes when every net is routed, the detailed router reports no
+violation, and the extracted netlist has no negative setup slack at the slow
+corner (1.08 V, 125 °C) and no negative hold slack at the fast corner (1.32 V,
+-40 °C). The clock is propagated after clock tree synthesis, and the reset is
+timed for recovery and removal from the port.
+
+Port budgets
+~~~~~~~~~~~~
+
+Cutting the block at unit ports turns every path between units into two checks,
+so the constraint file gives each port the part of the cycle that the
+neighbouring unit uses. A port between units is given 2.0 ns on either side,
+which assumes a flop close to the port in the neighbour. A port that is also a
+block port keeps its block budget. The budgets below, in ns after the setup
+uncertainty of 0.25 ns, cover the paths whose logic is not at a flop.
+
+=============================================== ===== ====== ========================================
+Ports                                           Input Output Path
+=============================================== ===== ====== ========================================
+dj_regs ``tab_req_valid_o``, ``tab_req_o``            7.367  address flops to the request ports (2.8)
+dj_codetab ``tab_req_valid_i``, ``tab_req_i``   2.8          request check (4.2)
+dj_codetab ``tab_req_ready_o``, ``tab_rsp_err_o``     3.167
+dj_regs ``tab_req_ready_i``, ``tab_rsp_err_i``  7.0          response to ERR_STATUS (3.167)
+dj_codetab ``gen_rd_data_o``                          0.8    generator RAM read, about 9 ns
+dj_enc_core ``gen_rd_data_i``                   9.367        into ``e_gen_q``
+=============================================== ===== ====== ========================================
+
+The three parts of the table request path add up to the cycle, so the path
+closes when both units pass. The strobes ``sq_push_o``, ``cq_pop_o`` and
+``stats_clear_o`` are false paths from ``tab_req_ready_i``, because a write waits
+for the table only when it targets TAB_DATA or TAB_COMMIT and those writes raise
+none of them. Other paths between units are covered by whole-block synthesis,
+which times the linked netlist before placement.

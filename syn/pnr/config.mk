@@ -1,0 +1,53 @@
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_DIR := $(PNR_ROOT)/syn/pnr
+
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export PLATFORM = ihp-sg13g2
+
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell sed -e 's/\#.*//' $(PNR_ROOT)/rtl/dj_ldpc.f)) \
+  $(PNR_DIR)/dj_pnr_pkg.sv
+export SDC_FILE = $(PNR_DIR)/dj_unit.sdc
+
+# a reduced build names its CFG in dj_pnr_pkg
+ifneq ($(PNR_CFG),)
+export VERILOG_TOP_PARAMS = CFG dj_pnr_pkg::$(PNR_CFG)
+endif
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# SRAM macros the RAM wrappers can instantiate
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = \
+  RM_IHPSG13_2P_64x32_c2 \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export CORNERS = slow fast
+
+# floorplan and power
+export CORE_UTILIZATION = 35
+# The core ring takes 16.5 um outside the core. The platform margin of 17.5 um leaves the
+# ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
+export CORE_MARGIN = 25
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 30 30
+export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# repair
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
