@@ -18,9 +18,13 @@ module dj_tb_top;
   logic clk;
   dj_tb_if tb_if (.clk(clk));
 
+`ifdef DJ_GATE
+  dj_ldpc u_dut (
+`else
   dj_ldpc #(
       .CFG(CFG)
   ) u_dut (
+`endif
       .clk_i        (clk),
       .rst_ni       (tb_if.rst_n),
       .axil_req_i   (tb_if.axil_req),
@@ -68,6 +72,7 @@ module dj_tb_top;
     end
   end
 
+`ifndef DJ_GATE
   // no enable while idle; host accesses and the cycles right after them are excluded
   always @(negedge clk) begin
     longint total;
@@ -87,6 +92,7 @@ module dj_tb_top;
     end
     last_activity = total;
   end
+`endif
 
   initial begin
     string name;
@@ -142,3 +148,24 @@ module dj_tb_top;
   end
 
 endmodule
+
+`ifdef DJ_GATE
+// The netlist keeps dj_out as a module of its own with the RTL port names, so the monitor is
+// bound to those ports and sized from them.
+bind dj_out_gate dj_tb_hd_monitor #(
+    .PARTS($bits(hd_we_i)),
+    .LANES($bits(hd_data_i) / $bits(hd_we_i))
+) u_hd_monitor (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .adm_valid_i (adm_valid_i),
+    .adm_i       (adm_i),
+    .adm_ready_i (adm_ready_o),
+    .done_valid_i(done_valid_i),
+    .done_i      (done_i),
+    .hd_we_i     (hd_we_i),
+    .hd_buf_i    (hd_buf_i),
+    .hd_col_i    (hd_col_i),
+    .hd_data_i   (hd_data_i)
+);
+`endif
