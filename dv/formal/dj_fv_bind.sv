@@ -1,0 +1,117 @@
+bind dj_fifo dj_fv_fifo #(
+    .DATA_W ($bits(data_t)),
+    .DEPTH  (DEPTH),
+    .PTR_W  (PTR_W),
+    .COUNT_W(COUNT_W)
+) u_fv_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(push_valid_i),
+    .push_ready_o(push_ready_o),
+    .push_data_i (push_data_i),
+    .pop_valid_o (pop_valid_o),
+    .pop_ready_i (pop_ready_i),
+    .pop_data_o  (pop_data_o),
+    .count_o     (count_o),
+    .entries_q   (entries_q),
+    .wr_ptr_q    (wr_ptr_q),
+    .rd_ptr_q    (rd_ptr_q)
+);
+
+bind dj_jobq dj_fv_jobq #(
+    .CODES   (CFG.codes),
+    .SQ_DEPTH(CFG.sq_depth),
+    .CQ_DEPTH(CFG.cq_depth)
+) u_fv_jobq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_i        (push_i),
+    .desc_i        (desc_i),
+    .full_o        (full_o),
+    .sq_count_o    (sq_count_o),
+    .iter_limit_i  (iter_limit_i),
+    .code_i        (code_i),
+    .tab_valid_i   (tab_valid_i),
+    .tab_active_i  (tab_active_i),
+    .acquire_o     (acquire_o),
+    .acquire_code_o(acquire_code_o),
+    .acquire_bank_o(acquire_bank_o),
+    .reject_o      (reject_o),
+    .job_valid_o   (job_valid_o),
+    .job_o         (job_o),
+    .job_ready_i   (job_ready_i),
+    .cq_push_i     (cq_push_i),
+    .cq_entry_i    (cq_entry_i),
+    .cq_full_o     (cq_full_o),
+    .cq_head_o     (cq_head_o),
+    .cq_count_o    (cq_count_o),
+    .cq_pop_i      (cq_pop_i)
+);
+
+bind dj_out dj_fv_out #(
+    .BUFS(CFG.hd_bufs)
+) u_fv_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .adm_valid_i   (adm_valid_i),
+    .adm_i         (adm_i),
+    .adm_ready_o   (adm_ready_o),
+    .done_valid_i  (done_valid_i),
+    .done_i        (done_i),
+    .out_valid     (m_out_o.tvalid),
+    .out_last      (m_out_o.tlast),
+    .out_user      (m_out_o.tuser),
+    .m_out_ready_i (m_out_ready_i),
+    .hd_free_o     (hd_free_o),
+    .hd_free_buf_o (hd_free_buf_o),
+    .cq_push_o     (cq_push_o),
+    .cq_entry_o    (cq_entry_o),
+    .release_o     (release_o),
+    .release_code_o(release_code_o),
+    .release_bank_o(release_bank_o),
+    .done_q        (done_q),
+    .list_count    (list_count),
+    .list_entries  (u_list.entries_q),
+    .list_rd       (u_list.rd_ptr_q)
+);
+
+bind dj_sched dj_fv_sched #(
+    .HD_BUFS (CFG.hd_bufs),
+    .LLR_BUFS(CFG.llr_bufs)
+) u_fv_sched (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .frame_valid_i (frame_valid_i),
+    .frame_i       (frame_i),
+    .adm_valid_o   (adm_valid_o),
+    .adm_o         (adm_o),
+    .adm_ready_i   (adm_ready_i),
+    .llr_free_o    (llr_free_o),
+    .llr_free_buf_o(llr_free_buf_o),
+    .hd_free_i     (hd_free_i),
+    .hd_free_buf_i (hd_free_buf_i),
+    .done_valid_o  (done_valid_o),
+    .done_o        (done_o),
+    .admit         (admit),
+    .admit_slot    (admit_slot),
+    .result_hit    (result_hit),
+    .stop          (stop),
+    .last_col      ({slot_q[1].last_col, slot_q[0].last_col}),
+    .active        (~slot_free)
+);
+
+bind dj_llrin dj_fv_llrin #(
+    .BUFS(CFG.llr_bufs)
+) u_fv_llrin (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .job_valid_i   (job_valid_i),
+    .job_i         (job_i),
+    .job_ready_o   (job_ready_o),
+    .frame_valid_o (frame_valid_o),
+    .frame_o       (frame_o),
+    .frame_ready_i (frame_ready_i),
+    .llr_free_i    (llr_free_i),
+    .llr_free_buf_i(llr_free_buf_i),
+    .buf_pick      (buf_pick)
+);

@@ -1,0 +1,202 @@
+module dj_fv_sched
+  import dj_pkg::*;
+#(
+    parameter int unsigned HD_BUFS = 4,
+    parameter int unsigned LLR_BUFS = 3,
+    parameter int unsigned SLACK = 10
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 frame_valid_i,
+    input dj_frame_t                            frame_i,
+    input logic                                 adm_valid_o,
+    input dj_adm_t                              adm_o,
+    input logic                                 adm_ready_i,
+    input logic                                 llr_free_o,
+    input logic      [LLR_BUF_W-1:0]            llr_free_buf_o,
+    input logic                                 hd_free_i,
+    input logic      [ HD_BUF_W-1:0]            hd_free_buf_i,
+    input logic                                 done_valid_o,
+    input dj_done_t                             done_o,
+    input logic                                 admit,
+    input logic                                 admit_slot,
+    input logic      [          1:0]            result_hit,
+    input logic      [          1:0]            stop,
+    input logic      [          1:0][COL_W-1:0] last_col,
+    input logic      [          1:0]            active
+);
+
+  localparam int unsigned INDEX_W = (HD_BUFS > 1) ? $clog2(HD_BUFS) : 1;
+
+  logic pick;
+
+`ifdef FORMAL
+  (* anyseq *) logic pick_seq;
+  assign pick = pick_seq;
+`else
+  always_ff @(posedge clk_i) pick <= 1'($urandom);
+`endif
+
+  // buffers held from admission to their free
+  logic [ HD_BUFS-1:0] hd_owned_q;
+  logic [ HD_BUFS-1:0] hd_result_q;
+  logic [LLR_BUFS-1:0] llr_owned_q;
+  logic                adm_hd_free;
+  logic                frame_llr_free;
+  logic                done_own;
+  logic                llr_free_own;
+
+  assign adm_hd_free = 32'(adm_o.hd_buf) < HD_BUFS && !hd_owned_q[INDEX_W'(adm_o.hd_buf)];
+  assign frame_llr_free = 32'(frame_i.llr_buf) < LLR_BUFS && !llr_owned_q[frame_i.llr_buf];
+  assign done_own = 32'(done_o.hd_buf) < HD_BUFS && hd_owned_q[INDEX_W'(done_o.hd_buf)]
+      && !hd_result_q[INDEX_W'(done_o.hd_buf)];
+  assign llr_free_own = 32'(llr_free_buf_o) < LLR_BUFS && llr_owned_q[llr_free_buf_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hd_owned_q  <= '0;
+      hd_result_q <= '0;
+      llr_owned_q <= '0;
+    end else begin
+      for (int unsigned buffer = 0; buffer < HD_BUFS; buffer++) begin
+        if (hd_free_i && 32'(hd_free_buf_i) == buffer) begin
+          hd_owned_q[buffer]  <= 1'b0;
+          hd_result_q[buffer] <= 1'b0;
+        end
+        if (done_valid_o && 32'(done_o.hd_buf) == buffer) begin
+          hd_result_q[buffer] <= 1'b1;
+        end
+        if (admit && 32'(adm_o.hd_buf) == buffer) begin
+          hd_owned_q[buffer] <= 1'b1;
+        end
+      end
+      for (int unsigned buffer = 0; buffer < LLR_BUFS; buffer++) begin
+        if (llr_free_o && 32'(llr_free_buf_o) == buffer) begin
+          llr_owned_q[buffer] <= 1'b0;
+        end
+        if (admit && 32'(frame_i.llr_buf) == buffer) begin
+          llr_owned_q[buffer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // one tracked frame: its result and its LLR free come together, once
+  logic                 job_q;
+  logic [ HD_BUF_W-1:0] job_hd_q;
+  logic [LLR_BUF_W-1:0] job_llr_q;
+  logic                 job_done;
+
+  assign job_done = job_q && done_valid_o && done_o.hd_buf == job_hd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q     <= 1'b0;
+      job_hd_q  <= '0;
+      job_llr_q <= '0;
+    end else if (admit && pick && !job_q) begin
+      job_q     <= 1'b1;
+      job_hd_q  <= adm_o.hd_buf;
+      job_llr_q <= frame_i.llr_buf;
+    end else if (job_done) begin
+      job_q <= 1'b0;
+    end
+  end
+
+  // iteration time per slot, from admission or the last result, while the slot decodes
+  localparam int unsigned TIME_W = 8;
+
+  logic [TIME_W-1:0] elapsed_q[2];
+  logic [TIME_W-1:0] partner_q[2];
+  logic [TIME_W-1:0] passes   [2];
+  logic [TIME_W-1:0] partner  [2];
+  logic [TIME_W-1:0] bound    [2];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    assign passes[slot] = TIME_W'(last_col[slot]) + 1'b1;
+    assign partner[slot] = active[1-slot] ? passes[1-slot] : '0;
+    assign bound[slot]   = passes[slot] + TIME_W'(SLACK)
+        + ((partner_q[slot] > partner[slot]) ? partner_q[slot] : partner[slot]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        elapsed_q[slot] <= '0;
+        partner_q[slot] <= '0;
+      end else if ((admit && admit_slot == slot[0]) || result_hit[slot]) begin
+        elapsed_q[slot] <= '0;
+        partner_q[slot] <= partner[slot];
+      end else begin
+        if (elapsed_q[slot] != '1) begin
+          elapsed_q[slot] <= elapsed_q[slot] + 1'b1;
+        end
+        if (partner[slot] > partner_q[slot]) begin
+          partner_q[slot] <= partner[slot];
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // dj_llrin hands over a frame only in a buffer it holds for it, and dj_out frees a
+  // hard-decision buffer once, after its result
+  frame_in_free_buffer :
+  assume property (@(posedge clk_i) !rst_ni || !frame_valid_i || frame_i.job.reject
+      || frame_llr_free);
+  free_after_result :
+  assume property (@(posedge clk_i) !rst_ni || !hd_free_i
+      || (32'(hd_free_buf_i) < HD_BUFS && hd_owned_q[INDEX_W'(hd_free_buf_i)]
+          && hd_result_q[INDEX_W'(hd_free_buf_i)]));
+
+  // exclusive ownership
+  sched_hd_exclusive :
+  assert property (@(posedge clk_i) !rst_ni || !admit || adm_hd_free);
+  sched_one_result :
+  assert property (@(posedge clk_i) !rst_ni || !done_valid_o || done_own);
+  sched_llr_free_once :
+  assert property (@(posedge clk_i) !rst_ni || !llr_free_o || llr_free_own);
+  sched_llr_free_with_result :
+  assert property (@(posedge clk_i) !rst_ni || !job_done
+      || (llr_free_o && llr_free_buf_o == job_llr_q));
+  sched_llr_kept_until_result :
+  assert property (@(posedge clk_i) !rst_ni || !job_q || job_done || !llr_free_o
+      || llr_free_buf_o != job_llr_q);
+
+  // progress
+  sched_iteration_bound_0 :
+  assert property (@(posedge clk_i) !rst_ni || !active[0] || elapsed_q[0] < bound[0]);
+  sched_iteration_bound_1 :
+  assert property (@(posedge clk_i) !rst_ni || !active[1] || elapsed_q[1] < bound[1]);
+
+  sched_pair_done :
+  cover property (@(posedge clk_i) rst_ni && job_done && active != '0);
+  sched_held_iteration :
+  cover property (@(posedge clk_i) rst_ni && result_hit[0] && partner_q[0] != '0
+      && elapsed_q[0] + 3 >= bound[0]);
+`else
+  frame_in_free_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_valid_i && !frame_i.job.reject |-> frame_llr_free);
+  free_after_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_free_i
+      |-> 32'(hd_free_buf_i) < HD_BUFS && hd_owned_q[INDEX_W'(hd_free_buf_i)] && hd_result_q[INDEX_W'(hd_free_buf_i)]);
+
+  sched_hd_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> adm_hd_free);
+  sched_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> done_own);
+  sched_llr_free_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_free_o |-> llr_free_own);
+  sched_llr_free_with_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_done |-> llr_free_o && llr_free_buf_o == job_llr_q);
+  sched_llr_kept_until_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_q && !job_done && llr_free_o |-> llr_free_buf_o != job_llr_q);
+
+  sched_iteration_bound_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active[0] |-> elapsed_q[0] < bound[0]);
+  sched_iteration_bound_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active[1] |-> elapsed_q[1] < bound[1]);
+`endif
+
+endmodule
