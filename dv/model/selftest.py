@@ -243,6 +243,178 @@ def test_server():
     check(proc.stdout.splitlines()[-1] == "ok", "server done")
 
 
+class PlainCode:
+    """Positions, parity check and encoder of one case, written from the interface rules with loops."""
+
+    def __init__(self, case, overrides=None):
+        fields = dict(case)
+        fields.update(overrides or {})
+        self.z, self.nb, self.mb = case["z"], case["nb"], case["mb"]
+        self.kb = self.nb - self.mb
+        self.n = self.nb * self.z
+        self.shifts = case["shifts"]
+        self.gen = [int(row, 16) for row in case["gen"]]
+        self.dense = [[int(lanes, 16) for lanes in rows] for rows in case["dense"]]
+        z, q, n_short = self.z, fields["q"], fields["n_short"]
+        short = set()
+        punct = set()
+        for j in range(self.kb):
+            sh = min(z - q, max(0, n_short - j * (z - q)))
+            short.update(j * z + lane for lane in range(sh))
+            punct.update(j * z + lane for lane in range(z - q, z))
+        self.fbits = [(self.kb + col) * z + lane for col, lane in case["fpos"]]
+        self.info = [pos for pos in range(self.kb * z) if pos not in short] + self.fbits
+        self.tx = [pos for pos in range(self.n) if pos not in short and pos not in punct]
+
+    def checks_ok(self, word):
+        for i in range(self.mb):
+            for r in range(self.z):
+                parity = 0
+                for j in range(self.nb):
+                    parity ^= word[j * self.z + (r + self.shifts[i][j]) % self.z]
+                if parity:
+                    return False
+        return True
+
+    def encode(self, info):
+        z, kb = self.z, self.kb
+        word = [0] * self.n
+        for pos, value in zip(self.info, info):
+            word[pos] = int(value)
+        for pos in self.fbits:
+            word[pos] = 0
+
+        # circulant part, one information one at a time
+        for pos in range(kb * z):
+            if not word[pos]:
+                continue
+            j, t = divmod(pos, z)
+            for m in range(self.mb):
+                for l in range(z):
+                    word[(kb + m) * z + l] ^= (self.gen[(l - t) % z] >> (j * 6 + m)) & 1
+
+        # dense rows where the listed positions differ from the input
+        wanted = [int(v) for v in info[len(info) - len(self.fbits):]] if self.fbits else []
+        differ = [word[pos] != bit for pos, bit in zip(self.fbits, wanted)]
+        for f, flip in enumerate(differ):
+            if not flip:
+                continue
+            for m in range(self.mb):
+                for l in range(z):
+                    word[(kb + m) * z + l] ^= (self.dense[f][m] >> l) & 1
+        return word
+
+
+def beats_hex(bits, beats):
+    value = sum(int(b) << n for n, b in enumerate(bits))
+    return "%0*x" % (beats * 32, value)
+
+
+def test_encoder_requests():
+    rng = np.random.default_rng(23)
+    variants = [("s8", {}), ("s8", {"n_short": 20, "q": 3}), ("s4", {"q": 2}), ("c1920", {"q": 1})]
+    for name, overrides in variants:
+        case = dj_model.load_case(CASES, name)
+        plain = PlainCode(case, overrides)
+        block = dj_model.Block(80, 2, 5)
+        for region, index, data in dj_model.image_words(case, overrides):
+            block.tab_write(4, region, index, data)
+        check(block.commit(4), name + ": commit for the encoder")
+        kout = len(plain.info)
+        beats = -(-kout // 128)
+        tag = "%s %s" % (name, overrides)
+        check(block.code_of(4).kout == kout and block.code_of(4).t == len(plain.tx), "lengths: " + tag)
+
+        # right length, with the bits past Kout random
+        for _ in range(3):
+            bits = rng.integers(0, 2, beats * 128, dtype=np.uint8)
+            check(block.enc_start(4), "start binds: " + tag)
+            wrong, tx = block.enc_data(bits, beats)
+            word = plain.encode(bits[:kout])
+            check(not wrong, "right length flagged: " + tag)
+            check([int(v) for v in tx] == [word[pos] for pos in plain.tx], "transmitted bits: " + tag)
+            check(plain.checks_ok(word), "H·c of the plain encoder: " + tag)
+            check([word[pos] for pos in plain.info] == [int(v) for v in bits[:kout]], "systematic: " + tag)
+            block.enc_done()
+
+        # short input padded with zeros, long input cut at Kout
+        for count in sorted({1, beats - 1, beats + 1, beats + 3} - {0}):
+            bits = rng.integers(0, 2, count * 128, dtype=np.uint8)
+            check(block.enc_start(4), "start binds: " + tag)
+            wrong, tx = block.enc_data(bits, count)
+            used = np.zeros(kout, np.uint8)
+            used[: min(kout, bits.size)] = bits[:kout]
+            word = plain.encode(used)
+            check(wrong == (count != beats), "length flag for %d beats: %s" % (count, tag))
+            check([int(v) for v in tx] == [word[pos] for pos in plain.tx], "%d beats: %s" % (count, tag))
+            block.enc_done()
+        check(block.active_bank(4).refs == 0, "bank released: " + tag)
+
+    # binding: a codeword keeps the bank of its first beat across a commit
+    case = dj_model.load_case(CASES, "s8")
+    old = PlainCode(case)
+    new = PlainCode(case, {"n_short": 11})
+    block = dj_model.Block(80, 4, 5)
+    check(not block.enc_start(0), "start on a slot never loaded")
+    for region, index, data in dj_model.image_words(case):
+        block.tab_write(0, region, index, data)
+    block.commit(0)
+    for region, index, data in dj_model.image_words(case, {"n_short": 11}):
+        check(block.tab_write(0, region, index, data), "shadow write before binding")
+    bits = rng.integers(0, 2, 128, dtype=np.uint8)
+    check(block.enc_start(0), "start on the first bank")
+    check(block.commit(0), "commit while a codeword is open")
+    check(not block.tab_write(0, 0, 4, 0), "write to the bank the open codeword holds")
+    _, tx = block.enc_data(bits, 1)
+    word = old.encode(bits[: len(old.info)])
+    check([int(v) for v in tx] == [word[pos] for pos in old.tx], "codeword encoded with its own bank")
+    check(block.enc_start(0), "start on the second bank")
+    _, tx = block.enc_data(bits, 1)
+    word = new.encode(bits[: len(new.info)])
+    check([int(v) for v in tx] == [word[pos] for pos in new.tx], "codeword on the committed bank")
+    check(not block.tab_write(0, 0, 4, 0), "write to a bank held until its last output beat")
+    block.enc_done()
+    check(block.tab_write(0, 0, 4, 0), "write after the codeword left")
+    block.enc_done()
+    for request in (block.enc_done, lambda: block.enc_data(bits, 1)):
+        refused = False
+        try:
+            request()
+        except dj_model.ModelError:
+            refused = True
+        check(refused, "encoder request with nothing open or pending accepted")
+
+
+def test_server_encoder():
+    case = dj_model.load_case(CASES, "s8")
+    plain = PlainCode(case)
+    writes = dj_model.image_words(case)
+    kout = len(plain.info)
+    rng = np.random.default_rng(31)
+    bits = rng.integers(0, 2, 2 * 128, dtype=np.uint8)
+    lines = ["reset", "enc_start 6", "enc_done"]
+    lines += ["tab 6 %d %d %08x" % w for w in writes]
+    lines += ["commit 6", "enc_start 6", "enc_data 1 " + beats_hex(bits[:128], 1), "enc_start 6",
+              "enc_data 2 " + beats_hex(bits, 2), "enc_done", "enc_done", "enc_data 0 -", "quit"]
+    proc = subprocess.run(
+        [sys.executable, os.path.join(HERE, "dj_server.py"), "--cases", CASES],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, timeout=60, check=True)
+    reply = proc.stdout.splitlines()
+    check(reply[:2] == ["ok", "drop"], "server start on an empty slot " + " ".join(reply[:2]))
+    check(reply[2].startswith("error"), "server encoder done with none pending")
+    rest = reply[3 + len(writes):]
+    check(rest[0] == "ok" and rest[1] == "ok", "server commit and start")
+    word = plain.encode(bits[:kout])
+    wanted = "".join(str(word[pos]) for pos in plain.tx)
+    for line, flag in ((rest[2], 0), (rest[4], 1)):
+        fields = line.split()
+        check(fields[0] == "ecw" and int(fields[1]) == flag and int(fields[2]) == len(plain.tx), "server " + line)
+        tx = int(fields[3], 16)
+        check("".join(str((tx >> n) & 1) for n in range(len(plain.tx))) == wanted, "server codeword bits")
+    check(rest[3] == "ok" and rest[5:7] == ["ok", "ok"], "server second start and done")
+    check(rest[7].startswith("error"), "server encoder data of no beats")
+
+
 def main():
     try:
         run_all()
@@ -260,6 +432,8 @@ def run_all():
     test_codes()
     test_block()
     test_server()
+    test_encoder_requests()
+    test_server_encoder()
     runs = test_decoder("s8", {}, (0.3, 0.5, 0.7, 0.9))
     runs += test_decoder("s8", {"n_short": 20, "q": 3}, (0.3, 0.6))
     runs += test_decoder("s4", {}, (0.4, 0.8), parts_list=(2,))

@@ -5,6 +5,7 @@ class dj_enc_tests;
   dj_enc_scoreboard sb;
   bit watching;
   longint unsigned write_wait_longest;
+  longint unsigned accept_wait_longest;
   int unsigned write_waits;
 
   function new(dj_env env_in);
@@ -30,6 +31,7 @@ class dj_enc_tests;
       "enc_stray": t_stray();
       "enc_reset": t_reset();
       "enc_reset_first": t_reset_first();
+      "enc_reset_out": t_reset_out();
       "enc_throughput": t_throughput();
       default: tb_fail({"unknown test ", name});
     endcase
@@ -291,6 +293,9 @@ class dj_enc_tests;
         longint unsigned wait_cycles;
         wait_cycles = env.vif.cycle - ((aw_offered > w_offered) ? aw_offered : w_offered);
         if (wait_cycles > write_wait_longest) write_wait_longest = wait_cycles;
+        wait_cycles = ((aw_taken > w_taken) ? aw_taken : w_taken)
+                      - ((aw_offered > w_offered) ? aw_offered : w_offered);
+        if (wait_cycles > accept_wait_longest) accept_wait_longest = wait_cycles;
         write_waits++;
         aw_offered = 0;
         w_offered = 0;
@@ -369,8 +374,8 @@ class dj_enc_tests;
     end
     watching = 0;
     enc.wait_done();
-    $display("ENC table writes during encoding %0d of %0d, longest %0d cycles, longest wait for B %0d",
-             during, good.size(), longest, write_wait_longest);
+    $display("ENC table writes during encoding %0d of %0d, longest %0d cycles, AW and W wait %0d, B wait %0d",
+             during, good.size(), longest, accept_wait_longest, write_wait_longest);
     if (during < good.size() - 1) tb_fail("table writes did not meet the encoder");
     if (write_waits != good.size()) tb_fail($sformatf("%0d TAB_DATA writes seen, %0d made", write_waits, good.size()));
     if (write_wait_longest > 64'(env.code_of(0).z) + 64'd12) begin
@@ -525,6 +530,48 @@ class dj_enc_tests;
     env.load_code(0, env.case_short);
     for (int n = 0; n < 2; n++) void'(enc.send_new(0, 0));
     enc.wait_done();
+  endtask
+
+  // reset with a codeword part-way out of the encoder output
+  task automatic t_reset_out();
+    int beats;
+    env.load_code(0, env.case_short);
+    beats = (env.code_of(0).t + ENC_DATA_W - 1) / ENC_DATA_W;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned seen_before;
+      int unsigned base;
+      int cut;
+      enc.monitor.mode = ENC_SINK_RANDOM;
+      enc.monitor.ready_percent = 50;
+      cut = urange(1, beats - 2);
+      base = enc.monitor.beats_seen;
+      for (int cycle = 0; (enc.monitor.beats_seen - base) % beats != cut || !env.vif.m_enc.tvalid;
+           cycle++) begin
+        if (cycle > 40000) tb_fail("encoder output never stopped part-way through a codeword");
+        if (enc.driver.pending() < 2) void'(enc.send_new(0, 10));
+        env.wait_cycles(1);
+      end
+
+      // output ready from the reset on, and nothing left to send after it
+      enc.monitor.mode = ENC_SINK_ALWAYS;
+      seen_before = enc.monitor.beats_seen;
+      enc.reset_block(urange(1, 4));
+      env.wait_cycles(300);
+      if (enc.monitor.beats_seen != seen_before) begin
+        tb_fail($sformatf("%0d encoder output beats after reset", enc.monitor.beats_seen - seen_before));
+      end
+      while (enc.driver.pending() != 0) env.wait_cycles(1);
+      env.wait_cycles(10);
+      env.clear_err();
+      env.load_code(0, env.case_short);
+      for (int n = 0; n < 2; n++) void'(enc.send_new(0, 10));
+      enc.wait_done();
+      if (enc.monitor.beats_seen != seen_before + 2 * beats) begin
+        tb_fail($sformatf("%0d encoder output beats for 2 codewords of %0d beats",
+                          enc.monitor.beats_seen - seen_before, beats));
+      end
+      expect_enc_errors(0, 0, 0, "codewords after a reset during output");
+    end
   endtask
 
   // steady-state cycles per codeword, input always valid, output always ready
