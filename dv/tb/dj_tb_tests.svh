@@ -4,6 +4,23 @@ class dj_tests;
   dj_scoreboard sb;
   dj_enc_tests enc_tests;
 
+  // transfers seen at the pins by the reset tests
+  int unsigned aw_transfers;
+  int unsigned w_transfers;
+  int unsigned b_transfers;
+  int unsigned ar_transfers;
+  int unsigned r_transfers;
+  int unsigned llr_transfers;
+  int unsigned out_transfers;
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  longint unsigned first_llr_cycle;
+  bit llr_frame_done;
+  logic [31:0] r_data_seen;
+  dj_axil_resp_e b_resp_seen;
+  dj_axil_resp_e r_resp_seen;
+  bit pins_watched;
+
   function new(dj_env env_in);
     env = env_in;
     host = env.host;
@@ -41,6 +58,9 @@ class dj_tests;
       "reset_queued": t_reset_queued();
       "reset_traffic": t_reset_traffic();
       "reset_first": t_reset_first();
+      "reset_axi": t_reset_axi();
+      "reset_llr": t_reset_llr();
+      "reset_out": t_reset_out();
       "et_shift": t_et_shift();
       "small_code": t_small_code();
       "z_codes": t_z_codes();
@@ -48,8 +68,12 @@ class dj_tests;
       "limits": t_limits();
       "puncture": t_puncture();
       "short_long": t_short_long();
+      "nfix_zero": t_nfix_zero();
+      "slots_high": t_slots_high();
+      "et_limit": t_et_limit();
       "enc_idle", "enc_codes", "enc_loopback", "enc_backpressure", "enc_b2b", "enc_commit", "enc_r10",
-          "enc_length", "enc_slot", "enc_stray", "enc_reset", "enc_reset_first", "enc_throughput":
+          "enc_length", "enc_slot", "enc_stray", "enc_reset", "enc_reset_first",
+          "enc_reset_out", "enc_throughput":
       enc_tests.run(name);
       "stats": t_stats();
       "throughput": t_throughput(0);
@@ -777,6 +801,412 @@ class dj_tests;
     finish_traffic();
   endtask
 
+  // every transfer on the host, LLR and decoded ports, none while the block is in reset
+  task automatic watch_pins();
+    forever begin
+      @(negedge env.vif.clk);
+      if (env.vif.axil_req.aw_valid && env.vif.axil_rsp.aw_ready) begin
+        if (env.in_reset) tb_fail($sformatf("AW transfer accepted in reset at cycle %0d", env.vif.cycle));
+        aw_transfers++;
+        aw_cycle = env.vif.cycle;
+      end
+      if (env.vif.axil_req.w_valid && env.vif.axil_rsp.w_ready) begin
+        if (env.in_reset) tb_fail($sformatf("W transfer accepted in reset at cycle %0d", env.vif.cycle));
+        w_transfers++;
+        w_cycle = env.vif.cycle;
+      end
+      if (env.vif.axil_rsp.b_valid && env.vif.axil_req.b_ready) begin
+        if (env.in_reset) tb_fail($sformatf("B transfer in reset at cycle %0d", env.vif.cycle));
+        b_transfers++;
+        b_resp_seen = env.vif.axil_rsp.b_resp;
+      end
+      if (env.vif.axil_req.ar_valid && env.vif.axil_rsp.ar_ready) begin
+        if (env.in_reset) tb_fail($sformatf("AR transfer accepted in reset at cycle %0d", env.vif.cycle));
+        ar_transfers++;
+      end
+      if (env.vif.axil_rsp.r_valid && env.vif.axil_req.r_ready) begin
+        if (env.in_reset) tb_fail($sformatf("R transfer in reset at cycle %0d", env.vif.cycle));
+        r_transfers++;
+        r_data_seen = env.vif.axil_rsp.r_data;
+        r_resp_seen = env.vif.axil_rsp.r_resp;
+      end
+      if (env.vif.s_llr.tvalid && env.vif.s_llr_ready) begin
+        if (env.in_reset) tb_fail($sformatf("LLR beat accepted in reset at cycle %0d", env.vif.cycle));
+        llr_transfers++;
+      end
+      if (env.vif.m_out.tvalid && env.vif.m_out_ready) begin
+        if (env.in_reset) tb_fail($sformatf("decoded beat sent in reset at cycle %0d", env.vif.cycle));
+        out_transfers++;
+      end
+    end
+  endtask
+
+  function void start_watch();
+    if (pins_watched) return;
+    pins_watched = 1;
+    fork
+      watch_pins();
+    join_none
+  endfunction
+
+  // reset asserted now, with the pins left as the caller drives them
+  function void start_reset(int cycles);
+    fork
+      env.reset_block(cycles);
+    join_none
+  endfunction
+
+  // returns early in the first cycle after reset, before its rising edge
+  task automatic wait_reset_end();
+    do begin
+      @(posedge env.vif.clk);
+      #2;
+    end while (env.in_reset);
+    if (env.vif.cycle != env.reset_end_cycle) tb_fail("reset end missed");
+  endtask
+
+  task automatic wait_pins(int cycles);
+    repeat (cycles) begin
+      @(posedge env.vif.clk);
+      #2;
+    end
+  endtask
+
+  // some cycles with each VALID dropped after its transfer
+  task automatic settle(int cycles, int unsigned aw_old, int unsigned w_old);
+    repeat (cycles) begin
+      wait_pins(1);
+      if (aw_transfers != aw_old) env.vif.axil_req.aw_valid = 0;
+      if (w_transfers != w_old) env.vif.axil_req.w_valid = 0;
+    end
+  endtask
+
+  // each VALID dropped after its transfer, until the write response
+  task automatic finish_write(int unsigned aw_old, int unsigned w_old, int unsigned b_old, string what);
+    for (int cycle = 0; b_transfers == b_old; cycle++) begin
+      if (cycle > 100) tb_fail($sformatf("no write response to %s within 100 cycles", what));
+      wait_pins(1);
+      if (aw_transfers != aw_old) env.vif.axil_req.aw_valid = 0;
+      if (w_transfers != w_old) env.vif.axil_req.w_valid = 0;
+    end
+    if (b_resp_seen != RESP_OKAY || aw_transfers != aw_old + 1 || w_transfers != w_old + 1) begin
+      tb_fail($sformatf("%s: %s with %0d AW and %0d W transfers", what, b_resp_seen.name(),
+                        aw_transfers - aw_old, w_transfers - w_old));
+    end
+  endtask
+
+  function void axi_pins_idle();
+    env.vif.axil_req.aw_valid = 0;
+    env.vif.axil_req.w_valid = 0;
+    env.vif.axil_req.b_ready = 0;
+    env.vif.axil_req.ar_valid = 0;
+    env.vif.axil_req.r_ready = 0;
+  endfunction
+
+  function void axi_write_pins(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+    env.vif.axil_req.aw.addr = addr;
+    env.vif.axil_req.aw.prot = 3'b000;
+    env.vif.axil_req.w.data = data;
+    env.vif.axil_req.w.strb = 4'hf;
+  endfunction
+
+  // AXI4-Lite transactions cut by reset at each step, and accesses in the first cycle after it
+  task automatic t_reset_axi();
+    int unsigned aw_before;
+    int unsigned b_before;
+    int unsigned r_before;
+    int unsigned w_before;
+    int unsigned seen_before;
+    start_watch();
+    env.wait_cycles(2);
+
+    // address of an ITER_LIMIT write offered alone, its data held back until reset
+    env.host.lock.get(1);
+    axi_write_pins(REG_ITER_LIMIT, 32'h0000_0003);
+    env.vif.axil_req.aw_valid = 1;
+    env.vif.axil_req.b_ready = 1;
+    seen_before = aw_transfers;
+    for (int cycle = 0; cycle < 20 && aw_transfers == seen_before; cycle++) wait_pins(1);
+    env.vif.axil_req.aw_valid = 0;
+    if (aw_transfers == seen_before) $display("RESET write address not taken ahead of its data");
+    wait_pins(urange(0, 2));
+    aw_before = aw_transfers;
+    b_before = b_transfers;
+    w_before = w_transfers;
+    start_reset(urange(2, 4));
+    env.vif.axil_req.w.data = 32'h0000_0005;
+    env.vif.axil_req.w_valid = 1;
+    wait_reset_end();
+
+    // first cycle: data alone, its address two cycles later
+    settle(2, aw_before, w_before);
+    if (b_transfers != b_before) tb_fail("B response after reset for a write whose address came before it");
+    env.vif.axil_req.aw.addr = REG_IRQ_EN;
+    env.vif.axil_req.aw_valid = 1;
+    finish_write(aw_before, w_before, b_before, "the first write after reset");
+    axi_pins_idle();
+    env.host.lock.put(1);
+    host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT after a write address cut by reset");
+    host.read_expect(REG_IRQ_EN, 5, '1, "IRQ_EN written by data offered in reset");
+
+    // data of an ITER_LIMIT write offered alone, then reset
+    env.host.lock.get(1);
+    axi_write_pins(REG_ITER_LIMIT, 32'h0000_0007);
+    env.vif.axil_req.w_valid = 1;
+    env.vif.axil_req.b_ready = 1;
+    seen_before = w_transfers;
+    for (int cycle = 0; cycle < 20 && w_transfers == seen_before; cycle++) wait_pins(1);
+    env.vif.axil_req.w_valid = 0;
+    if (w_transfers == seen_before) $display("RESET write data not taken ahead of its address");
+    wait_pins(urange(0, 2));
+    aw_before = aw_transfers;
+    b_before = b_transfers;
+    w_before = w_transfers;
+    start_reset(urange(1, 4));
+    axi_write_pins(REG_TAB_ADDR, 32'h0001_2345);
+    env.vif.axil_req.aw_valid = 1;
+    wait_reset_end();
+
+    // first cycle: address alone, its data two cycles later
+    settle(2, aw_before, w_before);
+    if (b_transfers != b_before) tb_fail("B response after reset for a write whose data came before it");
+    env.vif.axil_req.w_valid = 1;
+    finish_write(aw_before, w_before, b_before, "the first write after reset");
+    axi_pins_idle();
+    env.host.lock.put(1);
+    host.read_expect(REG_TAB_ADDR, 32'h0001_2345, '1, "TAB_ADDR written after reset");
+    host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT after write data cut by reset");
+
+    // write response held at reset with the interrupt high, a new write offered through it
+    host.write_expect(REG_IRQ_EN, 32'h200, RESP_OKAY, "IRQ_EN");
+    if (!env.model.limit(0)) tb_fail("model accepted ITER_LIMIT 0");
+    host.write_expect(REG_ITER_LIMIT, 0, RESP_SLVERR, "ITER_LIMIT 0");
+    env.wait_cycles(2);
+    if (env.vif.irq !== 1'b1) tb_fail("irq low with ERR_STATUS bit 9 enabled");
+    env.host.lock.get(1);
+    axi_write_pins(REG_IRQ_EN, 32'h0000_07ff);
+    env.vif.axil_req.aw_valid = 1;
+    env.vif.axil_req.w_valid = 1;
+    seen_before = aw_transfers;
+    w_before = w_transfers;
+    for (int cycle = 0; !env.vif.axil_rsp.b_valid; cycle++) begin
+      if (cycle > 50) tb_fail("no write response to hold");
+      wait_pins(1);
+      if (aw_transfers != seen_before) env.vif.axil_req.aw_valid = 0;
+      if (w_transfers != w_before) env.vif.axil_req.w_valid = 0;
+    end
+    env.vif.axil_req.aw_valid = 0;
+    env.vif.axil_req.w_valid = 0;
+    wait_pins(urange(0, 3));
+    b_before = b_transfers;
+    w_before = w_transfers;
+    start_reset(urange(1, 4));
+    axi_write_pins(REG_IRQ_EN, 32'h0000_0003);
+    env.vif.axil_req.aw_valid = 1;
+    env.vif.axil_req.w_valid = 1;
+    env.vif.axil_req.b_ready = 1;
+    wait_reset_end();
+    @(negedge env.vif.clk);
+    if (env.vif.irq !== 1'b0) tb_fail("irq high in the first cycle after reset");
+    if (!env.vif.axil_rsp.aw_ready || !env.vif.axil_rsp.w_ready) begin
+      tb_fail($sformatf("write not taken in the first cycle after reset (AW ready %0d, W ready %0d)",
+                        env.vif.axil_rsp.aw_ready, env.vif.axil_rsp.w_ready));
+    end
+    @(posedge env.vif.clk);
+    #2;
+    env.vif.axil_req.aw_valid = 0;
+    env.vif.axil_req.w_valid = 0;
+    wait_pins(40);
+    if (b_transfers != b_before + 1 || b_resp_seen != RESP_OKAY) begin
+      tb_fail($sformatf("%0d write responses after reset for one write, the last %s",
+                        b_transfers - b_before, b_resp_seen.name()));
+    end
+    axi_pins_idle();
+    env.host.lock.put(1);
+    if (env.vif.irq !== 1'b0) tb_fail("irq high after reset with ERR_STATUS clear");
+    host.read_expect(REG_IRQ_EN, 3, '1, "IRQ_EN written in the first cycle after reset");
+
+    // read data held at reset, a new read offered through it
+    host.write_expect(REG_ITER_LIMIT, 21, RESP_OKAY, "ITER_LIMIT");
+    env.host.lock.get(1);
+    env.vif.axil_req.ar.addr = REG_ITER_LIMIT;
+    env.vif.axil_req.ar.prot = 3'b000;
+    env.vif.axil_req.ar_valid = 1;
+    seen_before = ar_transfers;
+    for (int cycle = 0; !env.vif.axil_rsp.r_valid; cycle++) begin
+      if (cycle > 50) tb_fail("no read data to hold");
+      wait_pins(1);
+      if (ar_transfers != seen_before) env.vif.axil_req.ar_valid = 0;
+    end
+    env.vif.axil_req.ar_valid = 0;
+    wait_pins(urange(0, 3));
+    r_before = r_transfers;
+    start_reset(urange(1, 4));
+    env.vif.axil_req.ar_valid = 1;
+    env.vif.axil_req.r_ready = 1;
+    wait_reset_end();
+    @(negedge env.vif.clk);
+    if (!env.vif.axil_rsp.ar_ready) tb_fail("read not taken in the first cycle after reset");
+    @(posedge env.vif.clk);
+    #2;
+    env.vif.axil_req.ar_valid = 0;
+    wait_pins(40);
+    if (r_transfers != r_before + 1 || r_data_seen != 8 || r_resp_seen != RESP_OKAY) begin
+      tb_fail($sformatf("%0d read responses after reset for one read, the last 0x%08x %s",
+                        r_transfers - r_before, r_data_seen, r_resp_seen.name()));
+    end
+    axi_pins_idle();
+    env.host.lock.put(1);
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after the reads and writes");
+    env.load_code(0, env.case_short);
+    env.job_with_frame(env.desc(0), env.encoded_frame(0, 6.0));
+    finish_traffic();
+  endtask
+
+  // the beats of one frame at the pins, the first of them possibly offered already
+  task automatic drive_llr(dj_frame frame, int beats);
+    llr_frame_done = 0;
+    for (int beat = 0; beat < beats; beat++) begin
+      bit taken;
+      for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) begin
+        env.vif.s_llr.tdata[8*lane+:8] = frame.driven[beat*LLR_BEAT_LLRS+lane];
+      end
+      env.vif.s_llr.tuser = (beat == 0) && frame.first_user;
+      env.vif.s_llr.tlast = (beat == beats - 1);
+      env.vif.s_llr.tvalid = 1;
+      taken = 0;
+      while (!taken) begin
+        @(negedge env.vif.clk);
+        taken = env.vif.s_llr_ready;
+        if (taken && beat == 0) first_llr_cycle = env.vif.cycle;
+        @(posedge env.vif.clk);
+        #1;
+      end
+    end
+    env.vif.s_llr.tvalid = 0;
+    frame.last_cycle = env.vif.cycle;
+    llr_frame_done = 1;
+  endtask
+
+  function void fill_driven(dj_frame frame, int beats, logic [LLR_BEAT_LLRS*8-1:0] first);
+    frame.driven = new[beats * LLR_BEAT_LLRS];
+    foreach (frame.driven[n]) begin
+      if (n < LLR_BEAT_LLRS) frame.driven[n] = byte'(first[8*n+:8]);
+      else frame.driven[n] = (n < frame.llr.size()) ? frame.llr[n] : 8'sd0;
+      if (n < frame.llr.size()) frame.llr[n] = frame.driven[n];
+    end
+  endfunction
+
+  task automatic wait_llr_frame();
+    for (int cycle = 0; !llr_frame_done; cycle++) begin
+      if (cycle > 5000) tb_fail("LLR frame held at the pins not taken");
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // LLR beats held through reset wait for the first push
+  task automatic t_reset_llr();
+    dj_frame frame;
+    dj_job job;
+    logic [LLR_BEAT_LLRS*8-1:0] held;
+    int unsigned seen_before;
+    start_watch();
+    env.wait_cycles(2);
+
+    // a start beat offered through reset and through the table load
+    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'($urandom);
+    env.vif.s_llr.tdata = held;
+    env.vif.s_llr.tuser = 1;
+    env.vif.s_llr.tlast = 0;
+    env.vif.s_llr.tvalid = 1;
+    seen_before = llr_transfers;
+    start_reset(urange(1, 4));
+    wait_reset_end();
+    env.load_code(0, env.case_short);
+    env.wait_cycles(20);
+    if (llr_transfers != seen_before) tb_fail("LLR beat taken with the submission queue empty");
+    env.expect_err_bit(3, 0, "a start beat held with the submission queue empty");
+
+    // the rest of an encoded frame behind the held beat
+    frame = env.encoded_frame(0, 6.0);
+    frame.kind = "codeword behind a beat held through reset";
+    fill_driven(frame, env.code_of(0).beats(), held);
+    fork
+      drive_llr(frame, env.code_of(0).beats());
+    join_none
+    env.push(env.desc(0, 8, 0, 1), job);
+    wait_llr_frame();
+    if (first_llr_cycle <= aw_cycle || first_llr_cycle <= w_cycle) begin
+      tb_fail($sformatf("held LLR beat taken at cycle %0d, the push at cycles %0d and %0d",
+                        first_llr_cycle, aw_cycle, w_cycle));
+    end
+    sb.frame_sent(frame);
+    env.wait_done();
+
+    // a stray beat offered through reset is neither taken nor counted while the queue is empty
+    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'($urandom);
+    frame = env.random_frame(LLR_BEAT_LLRS, 60);
+    frame.first_user = 0;
+    fill_driven(frame, 1, held);
+    env.vif.s_llr.tdata = held;
+    env.vif.s_llr.tuser = 0;
+    env.vif.s_llr.tlast = 1;
+    env.vif.s_llr.tvalid = 1;
+    seen_before = llr_transfers;
+    start_reset(urange(1, 4));
+    wait_reset_end();
+    env.wait_cycles(40);
+    if (llr_transfers != seen_before) tb_fail("stray LLR beat taken with the submission queue empty");
+    env.expect_err_bit(3, 0, "a stray beat held with the submission queue empty");
+    fork
+      drive_llr(frame, 1);
+    join_none
+    env.push(env.desc(5, 3, 0, 1), job);
+    wait_llr_frame();
+    env.expect_err_bit(3, 1, "a stray beat taken after the push");
+    env.send(env.random_frame(3 * LLR_BEAT_LLRS, 60));
+    finish_traffic();
+    if (sb.rejects != 1) tb_fail("reject job behind the stray beat not delivered");
+  endtask
+
+  // reset with a job part-way out of the decoded stream
+  task automatic t_reset_out();
+    int beats;
+    env.load_code(0, env.case_short);
+    beats = (env.code_of(0).kout + int'(OUT_DATA_W) - 1) / int'(OUT_DATA_W);
+    start_watch();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned seen_before;
+      int unsigned base;
+      int cut;
+      env.sink.set_mode(SINK_RANDOM);
+      env.sink.ready_percent = 50;
+      cut = urange(1, beats - 2);
+      base = env.sink.beats_seen;
+      for (int cycle = 0; (env.sink.beats_seen - base) % beats != cut || !env.vif.m_out.tvalid;
+           cycle++) begin
+        if (cycle > 40000) tb_fail("decoded stream never stopped part-way through a job");
+        if (sb.outstanding() < 2) env.job_with_frame(env.desc(0, urange(2, 6)), env.encoded_frame(0, 6.0));
+        env.wait_cycles(1);
+      end
+
+      // output ready from the reset on, and nothing left to send after it
+      env.sink.set_mode(SINK_ALWAYS);
+      env.reset_block(urange(1, 4));
+      seen_before = out_transfers;
+      env.wait_cycles(300);
+      if (out_transfers != seen_before) tb_fail($sformatf("%0d decoded beats after reset", out_transfers - seen_before));
+      host.read_expect(REG_STATUS, 1, '1, "STATUS idle after a reset during output");
+      env.load_code(0, env.case_short);
+      traffic(3, '{0}, '{6.0}, 1, 0, 0, 4, 0, 0);
+      env.wait_done();
+      if (out_transfers != seen_before + 3 * beats) begin
+        tb_fail($sformatf("%0d decoded beats for 3 jobs of %0d beats", out_transfers - seen_before, beats));
+      end
+    end
+    finish_traffic();
+  endtask
+
   // early termination and the LLR shift changed between pushes under traffic
   task automatic t_et_shift();
     env.load_code(0, env.case_short);
@@ -914,6 +1344,194 @@ class dj_tests;
     end
     finish_traffic();
     env.expect_err_bit(2, 1, "short and long frames");
+  endtask
+
+  // codes with no listed positions, so a job ends with its information block columns
+  task automatic t_nfix_zero();
+    string small_case;
+    small_case = env.smallest_case();
+    env.load_code(0, env.case_short, "nfix=0");
+    env.load_code(1, env.case_short, "nfix=0 n_short=5");
+    env.load_code(2, small_case, "nfix=0");
+    env.load_code(3, small_case, "nfix=0 n_short=9 q=2");
+    env.cq.enabled = 1;
+    sb.cpl_drained = 1;
+    env.sink.set_mode(SINK_RANDOM);
+    for (int n = 0; n < 16; n++) begin
+      int slot;
+      slot = n % 4;
+      env.job_with_frame(env.desc(slot, urange(2, 8), urange(0, 2), chance(50), chance(50)),
+                         env.encoded_frame(slot, (n < 4) ? 0.0 : 5.5, n < 4), 10);
+    end
+    finish_traffic();
+    foreach (sb.finished_q[n]) begin
+      dj_job job;
+      job = sb.finished_q[n];
+      if (job.nbits != job.code.kb * job.code.z - job.code.n_short) begin
+        tb_fail($sformatf("%s: %0d information bits on a code with no listed positions", job.name(),
+                          job.nbits));
+      end
+    end
+    if (sb.decoded != 16) tb_fail($sformatf("%0d of 16 jobs decoded", sb.decoded));
+  endtask
+
+  // jobs on all eight code slots
+  task automatic t_slots_high();
+    string cases[8];
+    string overrides[8];
+    int order[8];
+    int decoded[8];
+    int reloaded;
+    int refused;
+    bit accepted;
+    cases = '{env.case_short, "w4", env.smallest_case(), "c1920", "c1920", env.case_short, "w4",
+              env.case_short};
+    overrides = '{"", "", "", "", "mode=1 k_full=6", "n_short=200 llr_shift=1", "q=2",
+                  "q=1 n_short=50"};
+    if (long_code_fits()) begin
+      cases[7] = env.case_long;
+      overrides[7] = "";
+    end
+    for (int slot = 7; slot >= 0; slot--) env.load_code(slot, cases[slot], overrides[slot]);
+    for (int slot = 0; slot < 8; slot++) env.expect_tab_status(slot, 0, "after loading every slot");
+
+    // rounds in random slot order
+    env.cq.enabled = 1;
+    sb.cpl_drained = 1;
+    env.sink.set_mode(SINK_RANDOM);
+    for (int round = 0; round < 4; round++) begin
+      foreach (order[n]) order[n] = n;
+      for (int n = 7; n > 0; n--) begin
+        int pick;
+        int held;
+        pick = int'(urange(0, n));
+        held = order[n];
+        order[n] = order[pick];
+        order[pick] = held;
+      end
+      foreach (order[n]) begin
+        int slot;
+        slot = order[n];
+        env.throttle(8);
+        env.job_with_frame(env.desc(slot, (round == 0) ? 0 : urange(2, 12), urange(0, 2),
+                                    round == 0 || chance(50), chance(50)),
+                           env.encoded_frame(slot, 4.5 + 0.5 * real'(urange(0, 5)), round == 0),
+                           10);
+      end
+
+      // new code on slot 5 with jobs bound
+      if (round == 1) begin
+        env.write_image(5, "w4", "n_short=64", refused);
+        if (refused != 0) tb_fail("writes to the free shadow of slot 5 refused");
+        env.commit(5, accepted);
+        if (!accepted) tb_fail("commit of slot 5 refused");
+      end
+    end
+    finish_traffic();
+
+    foreach (decoded[slot]) decoded[slot] = 0;
+    reloaded = 0;
+    foreach (sb.finished_q[n]) begin
+      dj_job job;
+      job = sb.finished_q[n];
+      if (job.reject) continue;
+      decoded[job.slot]++;
+      if (job.slot == 5 && job.code.case_name == "w4") reloaded++;
+    end
+    foreach (decoded[slot]) begin
+      if (decoded[slot] != 4) begin
+        tb_fail($sformatf("slot %0d decoded %0d of 4 jobs", slot, decoded[slot]));
+      end
+    end
+    if (reloaded != 2) begin
+      tb_fail($sformatf("slot 5 decoded %0d jobs on its new code, not 2", reloaded));
+    end
+    for (int slot = 0; slot < 8; slot++) env.expect_tab_status(slot, 0, "after the traffic");
+  endtask
+
+  // The model pairs a frame with the oldest job that waits for one, so it is asked only while no
+  // pushed job waits. The job is pushed, decoded and retired in the model alone.
+  function logic [47:0] model_result(int slot, int limit, int mode, dj_frame frame);
+    logic [31:0] descriptor;
+    logic [47:0] user;
+    if (sb.pushed_q.size() != 0) tb_fail("model asked about a frame while a job waits for one");
+    descriptor = env.desc(slot, limit, mode, 1);
+    if (env.model.push(descriptor)) tb_fail($sformatf("model rejects a job on slot %0d", slot));
+    dj_line_begin($sformatf("frame %0d", frame.llr.size()));
+    dj_hex_begin();
+    foreach (frame.llr[n]) dj_hex_push(int'(frame.llr[n]), 8);
+    dj_hex_end();
+    void'(env.model.send());
+    env.model.expect_word("exp");
+    if ($sscanf(dj_tok(2), "%h", user) != 1) tb_fail("model frame reply has no user field");
+    env.model.done(int'(dj_tok_dec(1)));
+    return user;
+  endfunction
+
+  // search for a pass at iteration 8
+  function dj_frame frame_at_8(int slot, int limit, int mode, real snrs[$], int bound);
+    for (int n = 0; n < bound; n++) begin
+      dj_frame frame;
+      dj_cpl_t user;
+      frame = env.encoded_frame(slot, snrs[n%snrs.size()]);
+      user = model_result(slot, limit, mode, frame);
+      if (user.pass && user.iters == 5'd8) begin
+        $display("METRIC et_limit_search limit %0d mode %0d found after %0d frames at %.2f dB",
+                 limit, mode, n + 1, snrs[n%snrs.size()]);
+        frame.kind = {frame.kind, ", passes at iteration 8"};
+        return frame;
+      end
+    end
+    tb_fail($sformatf("no frame passing at iteration 8 in %0d tries (limit %0d, mode %0d)", bound,
+                      limit, mode));
+    return null;
+  endfunction
+
+  // early termination at iteration 8
+  task automatic t_et_limit();
+    int limits[4] = '{12, 12, 31, 0};
+    int modes[4] = '{1, 1, 2, 0};
+    dj_frame frames[4];
+    int tags[$];
+    int found;
+    env.load_code(0, env.case_short);
+    host.read_expect(REG_ITER_LIMIT, 8, '1, "ITER_LIMIT before the search");
+
+    // These SNRs lie near the waterfall of each mode, where a few frames in a hundred pass at
+    // iteration 8.
+    foreach (frames[n]) begin
+      real snrs[$];
+      if (modes[n] == 2) snrs = '{3.25, 3.5, 3.75, 4.0, 4.25};
+      else snrs = '{4.0, 4.25, 4.5, 4.75, 5.0};
+      frames[n] = frame_at_8(0, limits[n], modes[n], snrs, 400);
+    end
+
+    // each behind a quicker frame
+    env.sink.set_mode(SINK_RANDOM);
+    foreach (frames[n]) begin
+      logic [31:0] descriptor;
+      env.job_with_frame(env.desc(0, 12, 1, 1), env.encoded_frame(0, 6.0), 10);
+      descriptor = env.desc(0, limits[n], modes[n], 1);
+      tags.push_back(int'(descriptor[31:16]));
+      env.job_with_frame(descriptor, frames[n], 10);
+    end
+    finish_traffic();
+
+    found = 0;
+    foreach (sb.finished_q[n]) begin
+      dj_cpl_t user;
+      bit wanted;
+      user = sb.finished_q[n].seen_user;
+      wanted = 0;
+      foreach (tags[m]) if (int'(user.tag) == tags[m]) wanted = 1;
+      if (!wanted) continue;
+      found++;
+      if (!user.pass || user.iters != 5'd8) begin
+        tb_fail($sformatf("%s: pass %0d after %0d iterations, the model passes it at 8",
+                          sb.finished_q[n].name(), user.pass, user.iters));
+      end
+    end
+    if (found != 4) tb_fail($sformatf("%0d of 4 frames that pass at iteration 8 delivered", found));
   endtask
 
   task automatic t_stats();
