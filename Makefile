@@ -97,3 +97,7 @@ $(shell mkdir -p $(BUILD_DIR))
 
 include dv/tb/tb.mk
 include syn/syn.mk
+include syn/gate/gate.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
+include syn/pnr/pnr.mk

@@ -3,7 +3,8 @@
 TB_DIR := dv/tb
 TB_BUILD_DIR := $(BUILD_DIR)/tb
 TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $(TB_DIR)/dj_tb_activity.sv \
-  $(TB_DIR)/dj_tb_hd_monitor.sv $(TB_DIR)/dj_tb_top.sv
+  $(TB_DIR)/dj_tb_hd_monitor.sv $(TB_DIR)/dj_tb_top.sv dv/formal/dj_fv_fifo.sv dv/formal/dj_fv_jobq.sv \
+  dv/formal/dj_fv_llrin.sv dv/formal/dj_fv_sched.sv dv/formal/dj_fv_out.sv dv/formal/dj_fv_bind.sv
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
@@ -29,14 +30,15 @@ TB_VERILATOR := verilator --binary --timing --assert -Wall \
 # seed 2 and again on one of the other test builds with seed 3
 TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_busy tab_range \
   commit_invalid commit_twice zero_llr tied interleave out_stall out_stall_full reset_queued \
-  reset_traffic reset_first et_shift small_code z_codes shortened limits puncture short_long \
+  reset_traffic reset_first reset_axi reset_llr reset_out et_shift small_code z_codes shortened \
+  limits puncture short_long nfix_zero slots_high et_limit \
   enc_idle full_mode stats throughput throughput_full throughput_long activity enc_codes \
   enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray enc_reset \
-  enc_reset_first enc_throughput
+  enc_reset_first enc_reset_out enc_throughput
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
-  $(foreach t,regs clean $(TB_DATAPATH_TESTS) enc_codes enc_length,p2/$(t)/2) \
+  $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length,p2/$(t)/2) \
   $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
   $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
   $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
@@ -65,9 +67,11 @@ TB_BINARIES := $(foreach b,$(BUILDS),$(TB_BUILD_DIR)/$(b)/dj_tb)
 tb-build-all:
 	@$(MAKE) --no-print-directory -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 $(TB_BINARIES)
 
-# Lint and the testbench builds share one job pool. The builds go first because they take longest.
+# Lint, the testbench builds and the coverage build share one job pool. The coverage build goes
+# first and the other builds next, because they take longest.
 lint-tb-build:
-	@$(MAKE) --no-print-directory -k -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 $(TB_BINARIES) $(LINT_CHECKS)
+	@$(MAKE) --no-print-directory -k -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 coverage-build $(TB_BINARIES) \
+	  $(LINT_CHECKS)
 
 SPEED_TEST ?= random
 SPEED_SEED ?= 1
