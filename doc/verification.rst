@@ -269,6 +269,11 @@ t_out_stall_full     output held until every LLR and hard-decision buffer holds 
 t_reset_queued       reset with jobs queued and a job held on the decoded stream         reset
 t_reset_traffic      reset in mid-frame, the rest of the frame dropped as stray beats    reset
 t_reset_first        every port in the first cycle after reset                           reset
+t_reset_axi          write address, write data, write response and read data each cut    reset
+                     by reset, then accesses in the first cycle after it
+t_reset_llr          LLR beats held through reset and a table load, taken only after     reset
+                     the first push
+t_reset_out          reset with a job part-way out of the decoded stream                 reset
 t_et_shift           early termination and the LLR shift changed between pushes          R3
 t_small_code         smallest legal code, Nb not divisible by P                          R4
 t_z_codes            Z = 64 and Z = 73 at 80 lanes, column weight 4, Z = 80              R5
@@ -276,6 +281,11 @@ t_shortened          heavy shortening at low SNR, no shortened bit decided 1    
 t_limits             limits 0, 1 and 31, ITER_LIMIT changed between pushes               R9
 t_puncture           punctured lanes in every information column                         puncturing
 t_short_long         short and long LLR frames                                           errors
+t_nfix_zero          codes with no listed positions, also shortened and punctured        corner case
+t_slots_high         a code in each of the eight slots, jobs on slots 4 to 7 mixed with  table
+                     slots 0 to 3, slot 5 committed to a new code while jobs are bound
+t_et_limit           frames that the model passes at exactly iteration 8 with early      R3
+                     termination, at limits 12 and 31 and at the default limit 8
 t_full_mode          one code in both modes                                              R11, R12
 t_throughput         cycles per frame at 8 fixed iterations, both codes and modes        targets, R6
 t_activity           enables per frame with early termination against 8 iterations       targets
@@ -296,6 +306,7 @@ t_enc_slot           encoder input on slots never loaded, with the interrupt    
 t_enc_stray          stray beats while idle and between codewords                        errors
 t_enc_reset          reset in mid-codeword, the rest dropped as stray beats              reset
 t_enc_reset_first    an encoder beat held through reset                                  reset
+t_enc_reset_out      reset with a codeword part-way out of the encoder output            reset
 t_enc_throughput     cycles per codeword with the input always valid and the output      targets
                      always ready, both reference codes
 ==================== =================================================================== =============
@@ -334,25 +345,136 @@ seeds 1 to 3. A test in the known-failing list of the testbench makefile runs an
 is reported but does not fail CI. It stays in the list, with its reason, until
 it passes.
 
-Cover points
-------------
+Coverage
+--------
 
-=========================================== =================================================
-Cover point                                 Bins
-=========================================== =================================================
-iterations reported                         1, 2 to 7, 8, 9 to 30, 31
-pass                                        0 and 1, each with early termination on and off
-mode                                        split and full, from the descriptor and the slot
-code                                        every case, on every slot number
-shortening and puncturing                   none, shortening only, puncturing only, both
-frame length                                exact, short, long, a single beat
-reject cause                                invalid slot, mode 3
-table write result                          accepted, busy shadow, out of range
-commit result                               accepted, refused, second commit while bound
-completion bit                              set and clear, with the completion queue full
-output backpressure                         none, random, stalled for a whole frame
-reset                                       idle, with jobs queued, in mid-frame
-=========================================== =================================================
+``make coverage`` builds the shipped configuration a second time with Verilator
+line coverage, which counts every statement block and both arms of every ``if``,
+``case`` item and conditional operator, and with user coverage for cover
+properties. Sources and flags are those of the testbench build, with the cover
+points of ``dv/coverage/dj_tb_cover.sv`` bound into the design in this build
+only. Every test of the shipped build in the CI list runs on it with seed 1 and
+writes its own data file, and ``verilator_coverage`` merges the files. Toggle
+coverage is not collected.
+
+Only the files in ``rtl/`` count. A point is a statement block or a branch arm
+of the source, and it is covered when any instance of its module reached it.
+The target passes when at least 90 % of the line and branch points together are
+covered after exclusions, and every cover point was hit at least once. A failed
+test, a missing data file or a data line that cannot be read fails the target.
+The report gives the figures per file, the missed cover points and the 20
+largest uncovered regions, and lists every uncovered point in ``holes.txt`` in
+the build folder.
+
+=========================================== ==============================================
+Setting                                     Reason
+=========================================== ==============================================
+no coverage in ``dv/tb`` and ``dv/formal``  testbench code does not count, and its points
+                                            would slow every test
+``split_var`` on the stage arrays of        with line coverage Verilator sees each array
+dj_shift                                    as one combinational loop (UNOPTFLAT) and
+                                            stops
+=========================================== ==============================================
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one to a line, as a file
+pattern, a pattern for the first and for the last source line, and a reason.
+The patterns match source text rather than line numbers, and an entry that
+matches no code fails the target. Only code that cannot be reached in the
+shipped build, or that only assertions use, is excluded.
+
+================ ============================================= ============================================
+File             Code                                          Reason
+================ ============================================= ============================================
+every RTL file   each ``ifndef SYNTHESIS`` block               simulation-only: the assertions and their
+                                                               helper logic, and the random power-up
+                                                               contents of the RAM models
+dj_sched         ``default`` arm of the slot state case        the slot state has four encodings, each a
+                                                               case item of its own
+dj_llrin         ``default`` arm of the TREADY case            the stream state is only loaded with its
+                                                               three named states
+dj_enc_in        ``default`` arms of the TREADY and state      the state is only loaded with its three
+                 cases                                         named states
+dj_synd          lane guard of the group popcount              80 lanes fill five groups of 16 exactly, so
+                                                               the guard is always true
+dj_out,          ``default`` arm of the walk state case        the walk state has four encodings, each a
+dj_enc_out                                                     case item of its own
+================ ============================================= ============================================
+
+Verilator 5.052 never counts a branch arm that ends in ``return``, because the
+count is placed after the return. Such arms are reached but stay in the figure
+as uncovered points. They are the two saturating returns of the requantization
+in dj_llrin and the early return of the TREADY function in dj_enc_in.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in modules bound into
+dj_ldpc, dj_sched, dj_codetab and dj_cnu. Decode results and admissions count
+decodable jobs only, and a reset counts only after the block has once left
+reset.
+
+================================================= ========================================================
+Cover point                                       Hit when
+================================================= ========================================================
+iters_1, iters_2_to_7, iters_8                    a decoded job leaves the output with 1, 2 to 7 or 8
+                                                  iterations
+iters_9_to_30, iters_31                           a decoded job leaves the output with 9 to 30 or 31
+                                                  iterations
+pass_with_et, pass_without_et                     a decode ends with pass 1, with early termination on or
+                                                  off
+fail_with_et, fail_without_et                     a decode ends with pass 0, with early termination on or
+                                                  off
+early_stop_at_1 to early_stop_at_8                early termination stops a decode at that iteration
+partner_ends_first_iteration                      a decode runs to its limit (above 1) while the job in
+                                                  the other decoding slot ends at iteration 1
+mode_split_by_descriptor, mode_full_by_descriptor a decodable push names split or full mode
+mode_split_by_slot, mode_full_by_slot             a decodable push takes the default mode of its slot,
+                                                  split or full
+case_c2048, case_c1920, case_w4, case_s8          a job is admitted on a code with the Z, Nb and Mb of
+                                                  that case
+case_c5256, case_z80                              the same (case s4 needs 2 partitions, so it has no point)
+decoded_on_slot_0 to decoded_on_slot_7            a job is admitted on that code slot
+plain_frame, shortened_frame                      a job is admitted on a code with neither shortening nor
+                                                  puncturing, or with shortening only
+punctured_frame, shortened_and_punctured_frame    a job is admitted on a code with puncturing only, or
+                                                  with both
+frame_exact, frame_short, frame_long              a job is admitted with an LLR frame of the exact length,
+                                                  a short one or a long one
+frame_single_beat                                 an LLR frame of one beat is taken
+all_zero_llr_frame                                an LLR frame is taken whose beats all carry zero data
+reject_invalid_slot, reject_mode_3                a push names a slot without a valid active bank, or mode
+                                                  3 on a valid slot
+push_to_full_queue                                a push is refused because the submission queue is full
+table_write_accepted                              a TAB_DATA write is stored
+table_write_busy_shadow, table_write_out_of_range a TAB_DATA write is refused for a busy shadow, or as out
+                                                  of range
+commit_accepted, commit_refused                   a commit passes or fails validation
+commit_with_frame_in_flight                       a commit passes while the old active bank is bound to a
+                                                  job or an encoder codeword
+second_commit_while_bound                         a commit passes while its shadow is still bound, so the
+                                                  old bank becomes active again
+completion_set, completion_clear                  a job with the completion bit set or clear leaves the
+                                                  output
+completion_queue_full                             the completion queue is full while the oldest job on the
+                                                  output has the completion bit set
+output_no_stall, output_stalled                   a job leaves the output without a stall cycle, or after
+                                                  at least one
+output_stalled_whole_frame                        a job is admitted and decoded within one unbroken stall
+                                                  of the output
+output_stalled_buffers_full                       with the output stalled, every hard-decision buffer is
+                                                  busy, no LLR buffer is free and the LLR stream is held
+reset_idle, reset_jobs_queued, reset_mid_frame    reset is asserted while the block is idle, with
+                                                  descriptors in the submission queue, or inside an LLR
+                                                  frame
+tied_minima_in_row_part                           a check node ends a pass with a row part whose min1
+                                                  equals min2, below the largest magnitude
+encoder_output_stalled                            the encoder output is stalled
+encoder_stall_reaches_input                       the encoder output has been stalled for 64 cycles and
+                                                  the encoder input is held
+================================================= ========================================================
 
 Mutation testing
 ----------------
@@ -430,8 +552,6 @@ Row   Unit         Test            Verdict          Reason
 ===== ============ =============== ================ ===============================================
 M02   dj_codetab   tab_range       EQUIVALENT       ready high without a request, read only with a
                                                     valid, proved by eqy
-M17   dj_llrin     clean           KNOWN-SURVIVED   changes only gearbox entries above the count,
-                                                    proof undecided
 M36   dj_enc_in    enc_length      WAIVED           a committed code has Z at most L, so a column
                                                     needs at most L bits and both arms of the
                                                     ready compare agree
@@ -444,6 +564,8 @@ registered. M35 and M36 were drawn afterwards for dj_enc_in and run on their
 own: M35 was killed by ``enc_length``, and M36 survived. An eqy proof of M36
 failed only because it leaves the column width free, and its counterexample
 needs a width of 200 bits, which no accepted code has, so the row is waived.
+Row M34 moved with its line into dj_beat_pack, which dj_out and dj_enc_out
+share, so the fault now reaches both output streams.
 
 Run time
 ~~~~~~~~
@@ -473,11 +595,15 @@ when every partition is proved. An unproved or undecided partition, or a run pas
 ===== ========================================================== =========================================
 Row   Scope                                                      Result
 ===== ========================================================== =========================================
-M02   dj_regs and dj_codetab connected as in the top level        proved, 211 partitions, 37 minutes with
-      (``dv/mutants/eqy/dj_tab_pair.sv``), shipped configuration  two jobs on a loaded machine
-M17   dj_llrin, shipped configuration, with the gearbox entries   undecided, the pdr engine ran 33 minutes
-      and the count in one partition for the pdr engine           on the gearbox partition and was stopped
+M02   dj_regs and dj_codetab connected as in the top level        proved, 212 partitions, 10 minutes with
+      (``dv/mutants/eqy/dj_tab_pair.sv``), shipped configuration  one job at 4,000 MB on a loaded machine
 ===== ========================================================== =========================================
+
+M17 (the intake gearbox append select) is not equivalent. An append that finds
+entries left over from the previous beat clears them, so a column word that
+spans two beats loses the older beat's LLRs. Its first test, ``clean``, uses a
+code whose columns are exactly one beat, so the row now names ``shortened``, and
+its proof was removed.
 
 A proof of M32 (an encoder intake compare, ``>`` against ``>=`` where both arms
 are equal at equality) passed with 77 partitions in 64 s, but its line has since
@@ -538,6 +664,108 @@ values as their defaults (``k_split`` 2, ``k_full`` 5, ``llr_shift`` 2), so a
 testbench demodulator that reproduces this quantization sends ``2y/σ²`` in
 steps of 1/8. The figures come from one run of 51 minutes on a shared machine
 with other jobs running, above the 30 minutes planned for it.
+
+Gate-level checks
+-----------------
+
+``make gate``, outside CI, synthesizes the p2 build (80 lanes, 2 partitions,
+5-bit messages) and checks the netlist in three steps. Each step prints a
+``CHECK gate-<step> PASS|FAIL`` line with its wall time and the peak resident
+memory of its largest process, and a failing step fails the target. The shipped
+build (1.47 million cells) was not used, because p2 at half its size already
+needs more memory than one simulation job may take on the project's machines.
+
+Synthesis (``gate-synth``) runs Yosys with ``read_slang`` on the file list of
+``rtl/dj_ldpc.f``, the slow-corner SG13G2 standard-cell liberty and the cells
+that ``make synth`` excludes, with ABC mapping against the 10.417 ns period and
+no buffering or repair. The hierarchy is kept with one module per unit instance,
+named after its unit (``dj_out_gate``, ``dj_part_gate_0``), and the top module
+``dj_ldpc`` has flat vector ports in place of the packed structures. The RAM
+wrappers and the clock-gate wrapper are black boxes. ``read_slang`` gives every
+black-box instance the port widths of the first instance, so its black boxes are
+replaced, before the hierarchy is checked, by stubs made from the wrappers' RTL
+headers, and any resized port connection fails the step.
+
+======================== ==========================================
+Netlist of p2            Count
+======================== ==========================================
+standard cells           726,279
+flip-flops               107,335
+clock gates (black box)  304
+RAMs (black box)         10
+======================== ==========================================
+
+The standard cells are simulated with the PDK's Verilog models, copied with
+their specify blocks removed and each ``delayed_`` net tied to its pin, which
+gives zero-delay functional models. The flip-flop and latch models read only the
+delayed nets, which Verilator leaves undriven, and Icarus refuses the ``ifnone``
+edge paths of the specify blocks.
+
+The netlist test (``gate-test``) runs test ``clean``, seed 1, of the top-level
+testbench on the netlist with the same model and scoreboard, built by Verilator
+with the define ``DJ_GATE``. The wrappers are simulated with their RTL models.
+One Verilator run on the whole netlist needs more than 7 GB, so every unit of at
+least 5,000 cells with no units of its own is verilated alone into a library
+(``--lib-create``), and the rest of the netlist is built with the testbench and
+linked to those libraries. The hard-decision monitor is bound to the ports of
+``dj_out_gate``, which keep their RTL names. Only the files of the testbench
+folder are compiled, so checkers bound to RTL units elsewhere are left out. The
+activity probes and the check for enables while idle are left out as well,
+because most wrappers sit inside the libraries, which cannot reach the testbench
+package. The assertions of the units are not in the netlist.
+
+The reset check (``gate-reset``) runs in Icarus with no initial values. The
+wrappers are compiled with ``SYNTHESIS`` defined, so small RAMs are flip-flop
+arrays without initial values, large RAMs are the PDK's SRAM models and the
+clock gate is the ``sg13g2_lgcp_1`` model. Every input is held at 0 while
+``rst_ni`` is low for 8 cycles from time 0. ``rst_ni`` is released at a falling
+clock edge, and the control outputs below are sampled at the next 20 falling
+edges. A bit that is x or z at any sample fails the check, and the check names
+it with the cycle of its first unknown value. The plusarg ``+SKIP_RESET`` keeps
+``rst_ni`` high from time 0, and the check must then fail on every control bit.
+The positions of the bits in the flat ports are read from the port types of
+``dj_pkg`` by a small Verilator program.
+
+========================= =================================
+Port                      Control bits
+========================= =================================
+``axil_rsp_o``            ``aw_ready``, ``w_ready``, ``b_valid``, ``ar_ready``,
+                          ``r_valid``
+``irq_o``                 the port
+``s_llr_ready_o``         the port
+``m_out_o``               ``tvalid``
+``s_enc_ready_o``         the port
+``m_enc_o``               ``tvalid``
+========================= =================================
+
+Icarus did not compile the whole p2 netlist within 6 GB (the compiler had
+reached 5.8 GB after 40 minutes), so the decoder
+datapath units (``dj_cnu``, ``dj_vnu``, ``dj_agen``, ``dj_shift`` and
+``dj_mexch``) are replaced in this step by modules that drive x on every output.
+The gate and UDP models never give a known output for an x input where a 0 or 1
+would give a different one, so an output that is known with these units driving
+x is known with the units in place. The behavioral RAM models fall outside this
+argument, because they hold their read data when an enable is x. The reverse does
+not hold, and a failure here must be rerun on the whole netlist before it is
+taken as a finding.
+
+The figures below were taken on an 8-core machine shared with other builds (load
+12 to 18), on the RTL before dj_beat_pack was added. The peak is that of the
+largest single process of the step.
+
+============== ============ =========== ==============================================
+Step           Wall time    Peak memory Result
+============== ============ =========== ==============================================
+``gate-synth`` 58 min       3.3 GB      PASS, 726,279 cells, no resized connection
+``gate-reset`` 9 to 12 min  2.1 GB      PASS, all 10 control bits known in all 20
+                                        cycles, and FAIL on all 10 with
+                                        ``+SKIP_RESET``
+``gate-test``  stopped      3.0 GB      stopped after 44 minutes with 5 of 36 unit
+                                        libraries built, ``dj_agen`` (43,384 cells)
+                                        in 5 minutes and ``dj_cnu`` (76,216 cells)
+                                        in 12 to 14 minutes each. The testbench build
+                                        and the run were not reached.
+============== ============ =========== ==============================================
 
 Simulation performance
 ----------------------
@@ -618,3 +846,111 @@ job, the peak of one testbench build compiling with two jobs at ``-O2``. ``make
 lint`` alone counts 1.5 GB per job, the peak of one Verilator conversion.
 ``.ci/run`` prints a ``TIME`` line with the wall time of each stage and of the
 whole run.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the ordering, ownership and progress properties of the
+queues, the order list and the buffer pools on small configurations of their
+units. Each unit has a property module (``dv/formal/dj_fv_<unit>.sv``) that is
+bound into every instance of the unit by ``dv/formal/dj_fv_bind.sv``. The proof
+reads the module with ``FORMAL`` defined, where every property is an
+``assert property`` of one expression (``!rst_ni || ...``) over the unit's
+signals and some tracking registers. Without ``FORMAL`` the same module
+compiles the concurrent form of each property (``disable iff``, ``|->``), and
+the top-level testbench binds it as well, so every top-level test checks the
+properties on the shipped configuration. The proofs read the RTL with
+``SYNTHESIS`` defined, as the equivalence proofs do, so the units' own
+assertions are left out and the library clock gate is read as a functional
+model.
+
+Queues are checked with a tracked element. The solver picks one push (or two in
+dj_fifo) and the data it carries, and the tracking registers count the entries
+ahead of it from the transfers seen at the ports. At the pop where that count
+reaches zero, the popped value must equal the recorded one. A lost, duplicated
+or reordered entry therefore pops at the wrong place for some choice of push. In
+simulation the push is picked by ``$urandom``.
+
+============ ============ ========================================================== ============== ======
+Proof        Unit         Properties                                                 Kind           Time
+============ ============ ========================================================== ============== ======
+fifo3, fifo4 dj_fifo      two tracked entries pop in order and in place, count and   unbounded,     3 s
+                          flags equal the transfers, a tracked entry leaves within   k-induction
+                          ``DEPTH`` cycles with pop ready
+jobq         dj_jobq      a descriptor pops as the job its rules bind at the push    unbounded,     66 s
+                          (bank, limit, mode, reject), the tracked completion entry  pdr
+                          is the head at its place, bank acquire and reject at the
+                          push, full and count flags of both queues
+out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     193 s
+                          leaves only after its result, its hard-decision buffer     pdr
+                          and bank are released once, at its last beat, a
+                          completion entry is posted at that beat exactly when
+                          requested, a freed buffer was admitted and has its result
+sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  bounded,       44 s
+                          one result per admitted buffer, the LLR buffer is freed    24 cycles
+                          with the frame's result and not before, an iteration of a
+                          slot ends within ``C + C' + 10`` cycles
+llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   bounded,       12 s
+                          in opening order with their job and buffer                 14 cycles
+============ ============ ========================================================== ============== ======
+
+The times are those of one ``make formal`` run on an 8-core machine that was
+also running other jobs (load average about 10). The whole target took 3 minutes
+16 seconds, set by the dj_out proof, and the cover runs took 2 to 10 seconds
+each.
+
+Each proof also runs its cover statements, and an unreached cover fails the
+proof. They show a tracked entry leaving a full queue after the longest wait, a
+bound job with bank 1 and the slot's default full mode, a two-beat job leaving
+after a later job finished first, a reject job with a completion entry, a slot
+held back by its partner close to the iteration bound, every LLR buffer held at
+once and a buffer allocated again after its free.
+
+The proofs use their own configurations, declared in the wrappers
+``dv/formal/dj_fv_<unit>_top.sv``.
+
+========= ============================================================================
+Proof     Configuration
+========= ============================================================================
+fifo      depth 3 and 4, 4-bit data
+jobq      submission queue of 3, completion queue of 2, 8 code slots
+out       2 partitions of 16 lanes, up to 12 block columns, 2 hard-decision buffers
+sched     2 partitions, 4 to 8 block columns, 2 hard-decision buffers, a fixed
+          syndrome latency of 8 cycles after the last column of a pass
+llrin     2 partitions of 8 lanes, up to 8 block columns, 3 LLR buffers
+========= ============================================================================
+
+The property modules also assert invariants that tie the tracking registers to
+the unit's own state (pointers, stored entries, list contents, result flags),
+which the unbounded proofs need and the testbench checks as well.
+
+The properties depend on a queue depth or buffer count only through positions
+and indices, which the solver picks freely, and on the code shape only through
+how long a job takes. The wrappers assume a reset in the first cycle. Where a
+unit reads the code table, the table is constant for the whole trace, because a
+bank bound to a job cannot be written, and for dj_out and dj_sched every bank
+passes commit validation. The other assumptions stand for port rules of the
+neighbouring units. In simulation they are assertions, so the neighbours are
+checked against them.
+
+===================== ======== ===============================================================
+Assumption            Proof    Rule
+===================== ======== ===============================================================
+sq_push_with_room     jobq     a push to a full submission queue is refused by dj_regs
+cq_pop_with_entry     jobq     a pop of an empty completion queue is refused by dj_regs
+cq_push_with_room     jobq     a job with a completion entry starts only when the queue has
+                               room
+adm_into_free_buffer  out      dj_sched admits a decodable frame into a buffer no listed job
+                               holds
+result_for_listed     out      one decode result per admitted buffer
+free_after_result     sched    dj_out frees a buffer once, after its result
+frame_in_free_buffer  sched    dj_llrin hands over a frame in an LLR buffer that no admitted
+                               frame holds
+job_head_stable       llrin    the submission queue head stays until it is taken
+free_only_handed      llrin    dj_sched frees only an LLR buffer it was handed
+===================== ======== ===============================================================
+
+``make formal`` runs ``dv/formal/run.sh``, at most four SymbiYosys runs at once
+(``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
+per proof. A failed assertion, an unreached cover, an undecided proof or a run
+past ``FORMAL_TIMEOUT`` (600 s) fails the target.
