@@ -285,7 +285,8 @@ t_nfix_zero          codes with no listed positions, also shortened and puncture
 t_slots_high         a code in each of the eight slots, jobs on slots 4 to 7 mixed with  table
                      slots 0 to 3, slot 5 committed to a new code while jobs are bound
 t_et_limit           frames that the model passes at exactly iteration 8 with early      R3
-                     termination, at limits 12 and 31 and at the default limit 8
+                     termination, at limits 12 and 31 and at the default limit 8, and
+                     one that it passes at iteration 7 at limit 12
 t_full_mode          one code in both modes                                              R11, R12
 t_throughput         cycles per frame at 8 fixed iterations, both codes and modes        targets, R6
 t_activity           enables per frame with early termination against 8 iterations       targets

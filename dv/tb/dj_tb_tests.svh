@@ -1468,30 +1468,32 @@ class dj_tests;
     return user;
   endfunction
 
-  // search for a pass at iteration 8
-  function dj_frame frame_at_8(int slot, int limit, int mode, real snrs[$], int bound);
+  // search for a pass at a given iteration
+  function dj_frame frame_passing_at(int iters, int slot, int limit, int mode, real snrs[$],
+                                     int bound);
     for (int n = 0; n < bound; n++) begin
       dj_frame frame;
       dj_cpl_t user;
       frame = env.encoded_frame(slot, snrs[n%snrs.size()]);
       user = model_result(slot, limit, mode, frame);
-      if (user.pass && user.iters == 5'd8) begin
-        $display("METRIC et_limit_search limit %0d mode %0d found after %0d frames at %.2f dB",
-                 limit, mode, n + 1, snrs[n%snrs.size()]);
-        frame.kind = {frame.kind, ", passes at iteration 8"};
+      if (user.pass && user.iters == 5'(iters)) begin
+        $display("METRIC et_limit_search iters %0d limit %0d mode %0d found after %0d frames at %.2f dB",
+                 iters, limit, mode, n + 1, snrs[n%snrs.size()]);
+        frame.kind = {frame.kind, $sformatf(", passes at iteration %0d", iters)};
         return frame;
       end
     end
-    tb_fail($sformatf("no frame passing at iteration 8 in %0d tries (limit %0d, mode %0d)", bound,
-                      limit, mode));
+    tb_fail($sformatf("no frame passing at iteration %0d in %0d tries (limit %0d, mode %0d)",
+                      iters, bound, limit, mode));
     return null;
   endfunction
 
-  // early termination at iteration 8
+  // early termination at iterations 7 and 8
   task automatic t_et_limit();
-    int limits[4] = '{12, 12, 31, 0};
-    int modes[4] = '{1, 1, 2, 0};
-    dj_frame frames[4];
+    int limits[5] = '{12, 12, 31, 0, 12};
+    int modes[5] = '{1, 1, 2, 0, 1};
+    int iters[5] = '{8, 8, 8, 8, 7};
+    dj_frame frames[5];
     int tags[$];
     int found;
     env.load_code(0, env.case_short);
@@ -1503,7 +1505,7 @@ class dj_tests;
       real snrs[$];
       if (modes[n] == 2) snrs = '{3.25, 3.5, 3.75, 4.0, 4.25};
       else snrs = '{4.0, 4.25, 4.5, 4.75, 5.0};
-      frames[n] = frame_at_8(0, limits[n], modes[n], snrs, 400);
+      frames[n] = frame_passing_at(iters[n], 0, limits[n], modes[n], snrs, 400);
     end
 
     // each behind a quicker frame
@@ -1520,18 +1522,18 @@ class dj_tests;
     found = 0;
     foreach (sb.finished_q[n]) begin
       dj_cpl_t user;
-      bit wanted;
+      int wanted;
       user = sb.finished_q[n].seen_user;
-      wanted = 0;
-      foreach (tags[m]) if (int'(user.tag) == tags[m]) wanted = 1;
-      if (!wanted) continue;
+      wanted = -1;
+      foreach (tags[m]) if (int'(user.tag) == tags[m]) wanted = m;
+      if (wanted < 0) continue;
       found++;
-      if (!user.pass || user.iters != 5'd8) begin
-        tb_fail($sformatf("%s: pass %0d after %0d iterations, the model passes it at 8",
-                          sb.finished_q[n].name(), user.pass, user.iters));
+      if (!user.pass || user.iters != 5'(iters[wanted])) begin
+        tb_fail($sformatf("%s: pass %0d after %0d iterations, the model passes it at %0d",
+                          sb.finished_q[n].name(), user.pass, user.iters, iters[wanted]));
       end
     end
-    if (found != 4) tb_fail($sformatf("%0d of 4 frames that pass at iteration 8 delivered", found));
+    if (found != 5) tb_fail($sformatf("%0d of 5 searched frames delivered", found));
   endtask
 
   task automatic t_stats();
