@@ -543,10 +543,10 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The CI run of the units whose own tests pass covered rows M01 to M34 in one
-schema build of the shipped testbench. 29 rows were killed, 6 of them (M09, M10,
-M20, M26, M27, M29) by the progress watchdog and M22 by test ``out_stall_full``.
-The other rows are listed below.
+The CI run of the units whose own tests pass covered all 32 rows in one schema
+build of the shipped testbench, in 199 s. 30 rows were killed, M22 by test
+``out_stall_full``, M17 by ``shortened`` and six (M09, M10, M20, M26, M27, M29)
+by the progress watchdog. The other two rows are listed below.
 
 ===== ============ =============== ================ ===============================================
 Row   Unit         Test            Verdict          Reason
@@ -572,9 +572,9 @@ Run time
 ~~~~~~~~
 
 One schema build replaces a build per row, and the test runs are short, because
-the progress watchdog stops a row that hangs the design within seconds. In the
-CI run on 6 cores, with a second CI run on the other 2 cores of the machine, the
-mutant stage took 3 minutes 20 seconds, most of it the schema build. Hierarchical
+the progress watchdog stops a row that hangs the design within seconds. In a
+CI run on an otherwise idle 8-core machine the mutant stage took 3 minutes
+19 seconds, most of it the schema build. Hierarchical
 verilation of dj_part was not adopted, because the four partitions differ in
 their ``PART`` parameter, so each is converted and compiled as a block of its
 own. The compiler cache stays on for copies of their own, but it cannot help the

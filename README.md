@@ -98,12 +98,12 @@ make lint-tb-build elab test coverage formal mutants-ci
 | encoder cycles per 5,256-bit codeword | at most 160 | 79.4 | `make test` (test `enc_throughput`) |
 | activity with early termination against 8 fixed iterations | at most 45% | 22.2% (model average 1.9 iterations at 7.5 dB) | `make test` (test `activity`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
-| RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.1 % (after exclusions, each with its reason) | `make coverage` |
+| RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
 | proofs of ordering, ownership, loss and progress | pass | 6 of 6 (4 unbounded, 2 bounded at 24 and 14 cycles) | `make formal` |
 | simulation speed, shipped build | four times 1,790 cycles/s | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 24 min 49 s on 6 of its cores, with the 2-core run below on the other two (159 checks passed, none failed) | `.ci/run` under `taskset -c 0-5` |
-| CI wall time on 2 cores | at most 120 minutes | 49 min 43 s, with the 6-core run above on the other cores (159 checks passed, none failed) | `.ci/run` under `taskset -c 6,7` |
+| CI wall time on an 8-core machine | at most 30 minutes | 26 min 23 s on an otherwise idle machine, of which 16 min 16 s in lint and the builds (179 checks passed, none failed) | `.ci/run` |
+| CI wall time on 2 cores | at most 120 minutes | not measured since the coverage and formal stages joined (49 min 43 s before they did). The 8-core run used 126 minutes of processor time, so about 65 minutes are expected | `.ci/run` under `taskset` |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
@@ -179,9 +179,6 @@ loaded machine, and only dj_regs passes.
   `-O2` for the model code (kept), and per-lane rewrites of the assertion helper
   loops (no measured gain, withdrawn). About half of the simulator time is the
   datapath evaluation itself (verification plan, section Simulation performance).
-- CI takes longer than its aim of half an hour on the machines measured (see
-  Measured results), mostly in the seven Verilator builds of the full design
-  (five testbench builds, the coverage build and the mutant schema build).
 - `make pnr` does not pass. Four units were laid out, on a loaded machine, and
   only dj_regs passes (table above). The 20-lane dj_cnu stops in global routing,
   because the flow places its four sign-RAM macros against the die edge and the
