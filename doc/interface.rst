@@ -43,6 +43,7 @@ Port           Dir    Width                 Description
 ============== ====== ===================== ==============================================
 clk_i          in     1                     clock, 96 MHz in the reference flow
 rst_ni         in     1                     asynchronous reset, active low
+test_en_i      in     1                     clock-gate test enable, held low in functional mode
 axil_req_i     in     struct                AXI4-Lite request (AW, W, B ready, AR, R ready)
 axil_rsp_o     out    struct                AXI4-Lite response
 irq_o          out    1                     interrupt, active high, level
@@ -55,6 +56,11 @@ s_enc_ready_o  out    1                     encoder input TREADY
 m_enc_o        out    struct                encoder output: TVALID, TDATA (128), TUSER (1), TLAST
 m_enc_ready_i  in     1                     encoder output TREADY
 ============== ====== ===================== ==============================================
+
+``test_en_i`` forces every clock gate of the block open, so that a scan flow
+can shift through the gated registers. It must be held low in functional mode
+and is not synchronized. While it is high, gated registers load on every clock
+edge and the block's behaviour is not specified.
 
 The bus and stream structures are type parameters of the top level. Their
 default types are defined in the package (``dj_axil_req_t``, ``dj_axil_rsp_t``,

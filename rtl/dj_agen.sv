@@ -10,6 +10,7 @@ module dj_agen
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     input logic             valid_i,
     input logic [COL_W-1:0] col_i,
@@ -73,7 +74,7 @@ module dj_agen
     ) u_alpha_gate (
         .clk_i    (clk_i),
         .en_i     (alpha_en[row]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (alpha_clk[row])
     );
 

@@ -7,6 +7,7 @@ module dj_beat_pack
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // stage b word
     input  logic               b_valid_i,
@@ -53,7 +54,7 @@ module dj_beat_pack
   ) u_word_gate (
       .clk_i    (clk_i),
       .en_i     (b_advance),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (w_word_clk)
   );
 
@@ -103,7 +104,7 @@ module dj_beat_pack
   ) u_bits_gate (
       .clk_i    (clk_i),
       .en_i     (w_valid_q && c_advance),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (c_bits_clk)
   );
 
@@ -160,7 +161,7 @@ module dj_beat_pack
   ) u_acc_gate (
       .clk_i    (clk_i),
       .en_i     (gear_take),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (acc_clk)
   );
 
@@ -214,7 +215,7 @@ module dj_beat_pack
   ) u_out_gate (
       .clk_i    (clk_i),
       .en_i     (out_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (out_clk)
   );
 

@@ -10,6 +10,7 @@ module dj_cnu
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // edge-sign read (stage I), data in stage R
     input  logic                         sign_rd_en_i,
@@ -127,9 +128,11 @@ module dj_cnu
   dj_ram_1r1w #(
       .DEPTH     (SIGN_DEPTH),
       .WIDTH     (ROWS),
-      .WRITE_MASK(1'b0)
+      .WRITE_MASK(1'b0),
+      .READ_LATENCY(1)
   ) u_sign_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (sign_rd_en_i),
       .raddr_i(sign_rd_addr),
       .rdata_o(sign_rd_data),
@@ -176,7 +179,7 @@ module dj_cnu
     ) u_acc_gate (
         .clk_i    (clk_i),
         .en_i     (acc_en[row]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (acc_clk[row])
     );
 
@@ -248,7 +251,7 @@ module dj_cnu
       ) u_index_sign_gate (
           .clk_i    (clk_i),
           .en_i     (index_sign_en[slot][row]),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (index_sign_clk[slot][row])
       );
 
@@ -265,7 +268,7 @@ module dj_cnu
       ) u_minima_gate (
           .clk_i    (clk_i),
           .en_i     (minima_en[slot][row]),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (minima_clk[slot][row])
       );
 

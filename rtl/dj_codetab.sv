@@ -351,9 +351,11 @@ module dj_codetab
 
   dj_ram_1r1w #(
       .DEPTH(SHIFT_DEPTH),
-      .WIDTH(SHIFT_ROW_W)
+      .WIDTH(SHIFT_ROW_W),
+      .READ_LATENCY(1)
   ) u_shift_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (shift_rd_en_i),
       .raddr_i(shift_raddr),
       .rdata_o(shift_rdata),
@@ -385,9 +387,11 @@ module dj_codetab
 
   dj_ram_1rw #(
       .DEPTH(GEN_DEPTH),
-      .WIDTH(GEN_W)
+      .WIDTH(GEN_W),
+      .READ_LATENCY(1)
   ) u_gen_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (gen_rd_en_i || write_gen),
       .we_i   (write_gen),
       .addr_i (gen_addr),
@@ -418,9 +422,11 @@ module dj_codetab
 
   dj_ram_1rw #(
       .DEPTH(DENSE_DEPTH),
-      .WIDTH(DENSE_W)
+      .WIDTH(DENSE_W),
+      .READ_LATENCY(1)
   ) u_dense_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (dense_rd_en_i || write_dense),
       .we_i   (write_dense),
       .addr_i (dense_addr),

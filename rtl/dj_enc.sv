@@ -12,6 +12,7 @@ module dj_enc
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             test_en_i,
     input  enc_in_axis_t                     s_enc_i,
     output logic                             s_enc_ready_o,
     output enc_out_axis_t                    m_enc_o,
@@ -62,6 +63,7 @@ module dj_enc
       .enc_in_axis_t(enc_in_axis_t)
   ) u_in (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_ni),
       .s_enc_i       (s_enc_i),
       .s_enc_ready_o (s_enc_ready_o),
@@ -86,6 +88,7 @@ module dj_enc
       .CFG(CFG)
   ) u_core (
       .clk_i          (clk_i),
+      .test_en_i      (test_en_i),
       .rst_ni         (rst_ni),
       .stage_we_i     (col_valid),
       .stage_col_i    (col.col),
@@ -117,6 +120,7 @@ module dj_enc
       .enc_out_axis_t(enc_out_axis_t)
   ) u_out (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_ni),
       .col_valid_i   (col_valid),
       .col_i         (col),

@@ -9,6 +9,7 @@ module dj_enc_core
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
+    input  logic                                       test_en_i,
     input  logic                                       stage_we_i,
     input  logic         [        NB_W-1:0]            stage_col_i,
     input  logic         [       LANES-1:0]            stage_data_i,
@@ -52,7 +53,7 @@ module dj_enc_core
     ) u_stage_gate (
         .clk_i    (clk_i),
         .en_i     (stage_we_i && (stage_col_i == NB_W'(col))),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (stage_clk)
     );
 
@@ -105,7 +106,7 @@ module dj_enc_core
   ) u_i_word_gate (
       .clk_i    (clk_i),
       .en_i     (start),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (i_word_clk)
   );
 
@@ -142,7 +143,7 @@ module dj_enc_core
   ) u_g_word_gate (
       .clk_i    (clk_i),
       .en_i     (run_q && (row_q == '0)),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (g_word_clk)
   );
 
@@ -195,7 +196,7 @@ module dj_enc_core
   ) u_e_gen_gate (
       .clk_i    (clk_i),
       .en_i     (g_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (e_gen_clk)
   );
 
@@ -231,7 +232,7 @@ module dj_enc_core
     ) u_engine_gate (
         .clk_i    (clk_i),
         .en_i     (load_col || turn_col),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (engine_clk)
     );
 
@@ -281,7 +282,7 @@ module dj_enc_core
     ) u_acc_gate (
         .clk_i    (clk_i),
         .en_i     (e_valid_q && (MB_W'(row) < e_mb_q)),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (acc_clk)
     );
 
@@ -299,7 +300,7 @@ module dj_enc_core
   ) u_acc_word_gate (
       .clk_i    (clk_i),
       .en_i     (e_valid_q && e_first_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (acc_word_clk)
   );
 
@@ -394,7 +395,7 @@ module dj_enc_core
   ) u_fix_gate (
       .clk_i    (clk_i),
       .en_i     (acc_move || dense_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (fix_clk)
   );
 
@@ -411,7 +412,7 @@ module dj_enc_core
   ) u_fix_word_gate (
       .clk_i    (clk_i),
       .en_i     (acc_move),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (fix_word_clk)
   );
 

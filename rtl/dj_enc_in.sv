@@ -7,6 +7,7 @@ module dj_enc_in
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         test_en_i,
     input  enc_in_axis_t                 s_enc_i,
     output logic                         s_enc_ready_o,
     input  dj_code_t                     code_i        [CFG.codes][2],
@@ -82,7 +83,7 @@ module dj_enc_in
   ) u_shape_gate (
       .clk_i    (clk_i),
       .en_i     (open_word),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shape_clk)
   );
 
@@ -233,7 +234,7 @@ module dj_enc_in
   ) u_hold_gate (
       .clk_i    (clk_i),
       .en_i     (open_word || append || can_take),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (hold_clk)
   );
 
@@ -339,7 +340,7 @@ module dj_enc_in
   ) u_fbits_gate (
       .clk_i    (clk_i),
       .en_i     (take_fix),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (fbits_clk)
   );
 
@@ -358,7 +359,7 @@ module dj_enc_in
   ) u_col_gate (
       .clk_i    (clk_i),
       .en_i     (take_col),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (col_clk)
   );
 

@@ -9,6 +9,7 @@ module dj_enc_out
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  test_en_i,
     input  logic                                  col_valid_i,
     input  dj_enc_col_t                           col_i,
     input  logic          [ LANES-1:0]            col_data_i,
@@ -50,9 +51,11 @@ module dj_enc_out
   dj_ram_1r1w #(
       .DEPTH     (INFO_DEPTH),
       .WIDTH     (LANES),
-      .WRITE_MASK(1'b0)
+      .WRITE_MASK(1'b0),
+      .READ_LATENCY(1)
   ) u_info_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (rd_en),
       .raddr_i(rd_addr),
       .rdata_o(rd_data),
@@ -86,7 +89,7 @@ module dj_enc_out
   ) u_shape_gate (
       .clk_i    (clk_i),
       .en_i     (start),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shape_clk)
   );
 
@@ -247,6 +250,7 @@ module dj_enc_out
       .BEAT_W(ENC_DATA_W)
   ) u_pack (
       .clk_i       (clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .b_valid_i   (b_valid_q),
       .b_ready_o   (b_ready),

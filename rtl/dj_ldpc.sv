@@ -11,6 +11,7 @@ module dj_ldpc
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
+    input  logic          test_en_i,
     input  axil_req_t     axil_req_i,
     output axil_rsp_t     axil_rsp_o,
     output logic          irq_o,
@@ -291,6 +292,7 @@ module dj_ldpc
       .llr_axis_t(llr_axis_t)
   ) u_llrin (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_n),
       .s_llr_i       (s_llr_i),
       .s_llr_ready_o (s_llr_ready_o),
@@ -348,6 +350,7 @@ module dj_ldpc
         .PART(part)
     ) u_part (
         .clk_i        (clk_i),
+        .test_en_i    (test_en_i),
         .rst_ni       (rst_n),
         .issue_i      (issue),
         .en_i         (part_en[part]),
@@ -380,6 +383,7 @@ module dj_ldpc
       .CFG(CFG)
   ) u_mexch (
       .clk_i    (clk_i),
+      .test_en_i(test_en_i),
       .rst_ni   (rst_n),
       .x_valid_i(x_valid),
       .x_full_i (x_full),
@@ -394,6 +398,7 @@ module dj_ldpc
       .CFG(CFG)
   ) u_synd (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_n),
       .flip_valid_i  (flip_valid),
       .flip_slot_i   (flip_slot),
@@ -417,6 +422,7 @@ module dj_ldpc
       .enc_out_axis_t(enc_out_axis_t)
   ) u_enc (
       .clk_i          (clk_i),
+      .test_en_i      (test_en_i),
       .rst_ni         (rst_n),
       .s_enc_i        (s_enc_i),
       .s_enc_ready_o  (s_enc_ready_o),
@@ -454,6 +460,7 @@ module dj_ldpc
       .out_axis_t(out_axis_t)
   ) u_out (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_n),
       .adm_valid_i   (adm_valid),
       .adm_i         (adm),

@@ -7,6 +7,7 @@ module dj_llrin
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    input  logic                                      test_en_i,
     input  llr_axis_t                                 s_llr_i,
     output logic                                      s_llr_ready_o,
     input  logic                                      job_valid_i,
@@ -304,7 +305,7 @@ module dj_llrin
   ) u_beat_gate (
       .clk_i    (clk_i),
       .en_i     (data_beat),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (beat_clk)
   );
 
@@ -359,7 +360,7 @@ module dj_llrin
   ) u_gear_gate (
       .clk_i    (clk_i),
       .en_i     (append || pop),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (gear_clk)
   );
 
@@ -458,9 +459,11 @@ module dj_llrin
     dj_ram_1r1w #(
         .DEPTH     (DEPTH),
         .WIDTH     (LLR_WORD_W),
-        .WRITE_MASK(1'b0)
+        .WRITE_MASK(1'b0),
+        .READ_LATENCY(1)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (llr_rd_en_i[part]),
         .raddr_i(read_addr),
         .rdata_o(llr_rd_data_o[part]),

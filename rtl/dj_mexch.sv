@@ -8,6 +8,7 @@ module dj_mexch
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // partition minima at the pass end (stage X)
     input logic [PARTS-1:0]                      x_valid_i,
@@ -93,7 +94,7 @@ module dj_mexch
   ) u_pair_gate (
       .clk_i    (clk_i),
       .en_i     (start),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (pair_clk)
   );
 
@@ -130,7 +131,7 @@ module dj_mexch
   ) u_merged_gate (
       .clk_i    (clk_i),
       .en_i     (pair_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (merged_clk)
   );
 

@@ -6,6 +6,7 @@ module dj_out
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    input  logic                                     test_en_i,
     input  logic                                     adm_valid_i,
     // the job's limit, mode and early-termination bit are not used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -119,9 +120,11 @@ module dj_out
     dj_ram_1r1w #(
         .DEPTH     (HD_DEPTH),
         .WIDTH     (LANES),
-        .WRITE_MASK(1'b0)
+        .WRITE_MASK(1'b0),
+        .READ_LATENCY(1)
     ) u_hd_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (rd_en[part]),
         .raddr_i(rd_addr),
         .rdata_o(rd_data[part]),
@@ -190,7 +193,7 @@ module dj_out
   ) u_shape_gate (
       .clk_i    (clk_i),
       .en_i     (start_decode),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (shape_clk)
   );
 
@@ -337,6 +340,7 @@ module dj_out
       .BEAT_W(OUT_DATA_W)
   ) u_pack (
       .clk_i       (clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .b_valid_i   (b_valid_q),
       .b_ready_o   (b_ready),

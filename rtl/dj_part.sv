@@ -11,6 +11,7 @@ module dj_part
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // issue (stage I) and its reads (stage R)
     // the LLR buffer, code slot and bank only address RAMs outside the partition
@@ -229,7 +230,7 @@ module dj_part
   ) u_lambda_r_gate (
       .clk_i    (clk_i),
       .en_i     (lambda_r_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (lambda_r_clk)
   );
 
@@ -242,7 +243,7 @@ module dj_part
   ) u_lambda_f_gate (
       .clk_i    (clk_i),
       .en_i     (lambda_f_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (lambda_f_clk)
   );
 
@@ -255,6 +256,7 @@ module dj_part
       .CFG(CFG)
   ) u_cnu (
       .clk_i         (clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_ni),
       .sign_rd_en_i  (issue_i.valid && en_i && !issue_i.first_iter),
       .sign_rd_slot_i(issue_i.slot),
@@ -297,6 +299,7 @@ module dj_part
       .CFG(CFG)
   ) u_agen (
       .clk_i       (clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .valid_i     (stage_live[STAGE_R] && !ctx_q[STAGE_R].first_iter),
       .col_i       (ctx_q[STAGE_R].col),
@@ -323,6 +326,7 @@ module dj_part
         .LANE_W(MSG_W)
     ) u_fwd_shift (
         .clk_i  (clk_i),
+        .test_en_i(test_en_i),
         .en_i   (fwd_en[row]),
         .z_i    (ctx_q[STAGE_F].z),
         .shift_i(fwd_shift_q[row]),
@@ -336,6 +340,7 @@ module dj_part
       .CFG(CFG)
   ) u_vnu (
       .clk_i            (clk_i),
+      .test_en_i        (test_en_i),
       .rst_ni           (rst_ni),
       .sum_valid_i      (stage_live[STAGE_V1]),
       .sum_first_iter_i (ctx_q[STAGE_V1].first_iter),
@@ -370,6 +375,7 @@ module dj_part
         .LANE_W(MSG_W + 1)
     ) u_rev_shift (
         .clk_i  (clk_i),
+        .test_en_i(test_en_i),
         .en_i   (rev_en[row]),
         .z_i    (ctx_q[STAGE_B].z),
         .shift_i(Z_W'(shift_q[STAGE_B][row])),

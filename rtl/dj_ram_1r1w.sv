@@ -2,9 +2,11 @@ module dj_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
     parameter bit WRITE_MASK = 1'b1,
+    parameter int unsigned READ_LATENCY = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o,
@@ -29,8 +31,23 @@ module dj_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // a read is registered once more after the array, so that a macro output meets only a flop
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic read_pending_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= re_i;
+    end
+  end
+
   if (!USE_MACRO) begin : g_flops
     typedef logic [WIDTH-1:0] contents_t[DEPTH];
+
+    logic [WIDTH-1:0] read_q;
 
 `ifndef SYNTHESIS
     // power-up contents are random, so nothing may rely on them
@@ -61,7 +78,17 @@ module dj_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= mem[raddr_i];
+        read_q <= mem[raddr_i];
+      end
+    end
+
+    if (READ_LATENCY == 1) begin : g_direct
+      assign rdata_o = read_q;
+    end else begin : g_output
+      always_ff @(posedge clk_i) begin
+        if (read_pending_q) begin
+          rdata_o <= read_q;
+        end
       end
     end
   end else begin : g_macros
@@ -87,8 +114,10 @@ module dj_ram_1r1w #(
         assign write_row[row] = (waddr_i[ADDR_W-1:MACRO_ADDR_W] == (ADDR_W - MACRO_ADDR_W)'(row));
       end
 
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_row_q <= '0;
+        end else if (re_i) begin
           read_row_q <= ROW_W'(raddr_i[ADDR_W-1:MACRO_ADDR_W]);
         end
       end
@@ -100,7 +129,31 @@ module dj_ram_1r1w #(
       assign read_row_q = '0;
     end
 
-    assign rdata_o = rdata[read_row_q][WIDTH-1:0];
+    if (READ_LATENCY == 1) begin : g_direct
+      assign rdata_o = rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_output
+      logic [WIDTH-1:0] rdata_q    [ROWS];
+      logic [ROW_W-1:0] out_row_q;
+
+      // macro output flops, one set per macro row, and the row select behind them
+      for (genvar row = 0; row < ROWS; row++) begin : g_capture
+        always_ff @(posedge clk_i) begin
+          if (read_pending_q && (read_row_q == ROW_W'(row))) begin
+            rdata_q[row] <= rdata[row][WIDTH-1:0];
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          out_row_q <= '0;
+        end else if (read_pending_q) begin
+          out_row_q <= read_row_q;
+        end
+      end
+
+      assign rdata_o = rdata_q[out_row_q];
+    end
 
     // Port A writes and port B reads, so the read data of port A is left open.
     /* verilator lint_off PINCONNECTEMPTY */
@@ -251,6 +304,8 @@ module dj_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  initial assert (READ_LATENCY == 1 || READ_LATENCY == 2);
+
   read_in_range :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < DEPTH);
 

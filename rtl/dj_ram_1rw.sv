@@ -1,9 +1,11 @@
 module dj_ram_1rw #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned READ_LATENCY = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -15,7 +17,7 @@ module dj_ram_1rw #(
   // macro shape
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 256) ? 256 :
-                                        (DEPTH <= 512) ? 512 : (DEPTH <= 1024) ? 1024 : 2048;
+                                        (DEPTH <= 512) ? 512 : 1024;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
@@ -27,8 +29,26 @@ module dj_ram_1rw #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // a read is registered once more after the array, so that a macro output meets only a flop
+  logic read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic read_pending_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read = en_i && !we_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= read;
+    end
+  end
+
   if (!USE_MACRO) begin : g_flops
     typedef logic [WIDTH-1:0] contents_t[DEPTH];
+
+    logic [WIDTH-1:0] read_q;
 
 `ifndef SYNTHESIS
     // power-up contents are random, so nothing may rely on them
@@ -58,8 +78,18 @@ module dj_ram_1rw #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        rdata_o <= mem[addr_i];
+      if (read) begin
+        read_q <= mem[addr_i];
+      end
+    end
+
+    if (READ_LATENCY == 1) begin : g_direct
+      assign rdata_o = read_q;
+    end else begin : g_output
+      always_ff @(posedge clk_i) begin
+        if (read_pending_q) begin
+          rdata_o <= read_q;
+        end
       end
     end
   end else begin : g_macros
@@ -81,8 +111,10 @@ module dj_ram_1rw #(
         assign row_hit[row] = (addr_i[ADDR_W-1:MACRO_ADDR_W] == (ADDR_W - MACRO_ADDR_W)'(row));
       end
 
-      always_ff @(posedge clk_i) begin
-        if (en_i && !we_i) begin
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_row_q <= '0;
+        end else if (read) begin
           read_row_q <= ROW_W'(addr_i[ADDR_W-1:MACRO_ADDR_W]);
         end
       end
@@ -92,7 +124,31 @@ module dj_ram_1rw #(
       assign read_row_q = '0;
     end
 
-    assign rdata_o = rdata[read_row_q][WIDTH-1:0];
+    if (READ_LATENCY == 1) begin : g_direct
+      assign rdata_o = rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_output
+      logic [WIDTH-1:0] rdata_q    [ROWS];
+      logic [ROW_W-1:0] out_row_q;
+
+      // macro output flops, one set per macro row, and the row select behind them
+      for (genvar row = 0; row < ROWS; row++) begin : g_capture
+        always_ff @(posedge clk_i) begin
+          if (read_pending_q && (read_row_q == ROW_W'(row))) begin
+            rdata_q[row] <= rdata[row][WIDTH-1:0];
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          out_row_q <= '0;
+        end else if (read_pending_q) begin
+          out_row_q <= read_row_q;
+        end
+      end
+
+      assign rdata_o = rdata_q[out_row_q];
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -162,28 +218,8 @@ module dj_ram_1rw #(
               .A_BIST_DIN ('0),
               .A_BIST_BM  ('0)
           );
-        end else if (MACRO_DEPTH == 1024) begin : g_1024x64
+        end else begin : g_1024x64
           RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-              .A_CLK      (clk_i),
-              .A_MEN      (access_en),
-              .A_WEN      (we_i),
-              .A_REN      (!we_i),
-              .A_ADDR     (addr),
-              .A_DIN      (wdata[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (rdata[row][LSB+:MACRO_W]),
-              .A_BM       (wmask[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
-        end else begin : g_2048x64
-          RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
               .A_CLK      (clk_i),
               .A_MEN      (access_en),
               .A_WEN      (we_i),
@@ -208,6 +244,8 @@ module dj_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
+  initial assert (READ_LATENCY == 1 || READ_LATENCY == 2);
+
   access_in_range :
   assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < DEPTH);
 `endif

@@ -5,6 +5,7 @@ module dj_shift
     parameter int unsigned LANE_W = 1
 ) (
     input  logic                             clk_i,
+    input  logic                             test_en_i,
     input  logic                             en_i,
     input  logic [      Z_W-1:0]             z_i,
     input  logic [      Z_W-1:0]             shift_i,
@@ -59,7 +60,7 @@ module dj_shift
   ) u_clkgate (
       .clk_i    (clk_i),
       .en_i     (en_i),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

@@ -5,6 +5,7 @@ module dj_synd
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    input  logic                                      test_en_i,
     input  logic [   CFG.parts-1:0]                   flip_valid_i,
     input  logic [   CFG.parts-1:0]                   flip_slot_i,
     input  logic [   CFG.parts-1:0]                   flip_last_i,
@@ -104,7 +105,7 @@ module dj_synd
   ) u_group_clkgate (
       .clk_i    (clk_i),
       .en_i     (flip_valid),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (group_clk)
   );
 
@@ -127,7 +128,7 @@ module dj_synd
   ) u_column_clkgate (
       .clk_i    (clk_i),
       .en_i     (group_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (column_clk)
   );
 
@@ -147,7 +148,7 @@ module dj_synd
     ) u_acc_clkgate (
         .clk_i    (clk_i),
         .en_i     (flip_acc_en[slot]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (flip_acc_clk[slot])
     );
 

@@ -9,6 +9,7 @@ module dj_vnu
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // APP sum (stage V1), alpha in lane order
     input logic                                    sum_valid_i,
@@ -99,7 +100,7 @@ module dj_vnu
   ) u_sum_gate (
       .clk_i    (clk_i),
       .en_i     (sum_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (sum_clk)
   );
 
@@ -116,7 +117,7 @@ module dj_vnu
     ) u_alpha_gate (
         .clk_i    (clk_i),
         .en_i     (alpha_en[row]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (alpha_clk[row])
     );
 
@@ -165,7 +166,7 @@ module dj_vnu
     ) u_beta_gate (
         .clk_i    (clk_i),
         .en_i     (beta_en[row]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (beta_clk[row])
     );
 
@@ -188,7 +189,7 @@ module dj_vnu
   ) u_dec_gate (
       .clk_i    (clk_i),
       .en_i     (dec_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (dec_clk)
   );
 

@@ -35,6 +35,12 @@ set_output_delay -clock clk -min 0.0 [concat $axil_out $ready_out $stream_out $i
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [concat $axil_in $stream_in $ready_in]
 set_load 0.02 [all_outputs]
 
+# The test enable is held low in functional mode and switches only with the scan flow's
+# shift, but it is timed like a slow control input into every clock-gate check.
+set_input_delay -clock clk -max 2.5 [get_ports test_en_i]
+set_input_delay -clock clk -min 0.3 [get_ports test_en_i]
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [get_ports test_en_i]
+
 # rst_ni asserts asynchronously, so its delays only keep the port constrained
 set_input_delay -clock clk -max 2.5 [get_ports rst_ni]
 set_input_delay -clock clk -min 0.3 [get_ports rst_ni]

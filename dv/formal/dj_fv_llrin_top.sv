@@ -46,6 +46,7 @@ module dj_fv_llrin_top
       .CFG(CFG)
   ) u_llrin (
       .clk_i         (clk_i),
+      .test_en_i     (1'b0),
       .rst_ni        (rst_ni),
       .s_llr_i       (s_llr_i),
       .s_llr_ready_o (),

@@ -80,6 +80,7 @@ module dj_fv_out_top
       .CFG(CFG)
   ) u_out (
       .clk_i         (clk_i),
+      .test_en_i     (1'b0),
       .rst_ni        (rst_ni),
       .adm_valid_i   (adm_valid_i),
       .adm_i         (adm_i),

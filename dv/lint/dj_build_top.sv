@@ -7,6 +7,7 @@ module dj_build_top
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             test_en_i,
     input  dj_axil_req_t     axil_req_i,
     output dj_axil_rsp_t     axil_rsp_o,
     output logic             irq_o,
@@ -24,6 +25,7 @@ module dj_build_top
       .CFG(`DJ_BUILD_CFG)
   ) u_ldpc (
       .clk_i        (clk_i),
+      .test_en_i    (test_en_i),
       .rst_ni       (rst_ni),
       .axil_req_i   (axil_req_i),
       .axil_rsp_o   (axil_rsp_o),

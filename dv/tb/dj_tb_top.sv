@@ -27,6 +27,7 @@ module dj_tb_top;
 `endif
       .clk_i        (clk),
       .rst_ni       (tb_if.rst_n),
+      .test_en_i    (1'b0),
       .axil_req_i   (tb_if.axil_req),
       .axil_rsp_o   (tb_if.axil_rsp),
       .irq_o        (tb_if.irq),

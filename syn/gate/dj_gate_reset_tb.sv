@@ -20,6 +20,7 @@ module dj_gate_reset_tb;
 
   dj_ldpc u_dut (
       .clk_i        (clk_i),
+      .test_en_i    (1'b0),
       .rst_ni       (rst_ni),
       .axil_req_i   (axil_req_i),
       .axil_rsp_o   (axil_rsp_o),

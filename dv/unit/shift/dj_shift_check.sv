@@ -29,6 +29,7 @@ module dj_shift_check
       .LANE_W(LANE_W)
   ) u_dut (
       .clk_i  (clk_i),
+      .test_en_i(1'b0),
       .en_i   (en),
       .z_i    (z),
       .shift_i(shift),
