@@ -310,6 +310,9 @@ t_enc_reset_first    an encoder beat held through reset                         
 t_enc_reset_out      reset with a codeword part-way out of the encoder output            reset
 t_enc_throughput     cycles per codeword with the input always valid and the output      targets
                      always ready, both reference codes
+t_stats_sat          counters written near all ones in the flops, in a state traffic     statistics
+                     can reach, then frames, fails, rejects, flips and the bin of
+                     iteration 3 driven past the top, then the clear control
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the

@@ -1242,9 +1242,46 @@ package dj_tb_pkg;
     endtask
   endclass
 
+  // statistics counter preloads, taken by dj_tb_stats_preload between clock edges
+  typedef struct {
+    int unsigned counter;
+    logic [31:0] value;
+  } stat_preload_t;
+
+  stat_preload_t stat_preload_q[$];
+  bit stat_preload_bound;
+
   `include "dj_tb_env.svh"
   `include "dj_tb_enc.svh"
   `include "dj_tb_enc_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage
+
+`ifndef DJ_GATE
+// Counters 0 to 3 are FRAMES, FAILS, REJECTS and CORRECTED, counter 4 + n is histogram bin n. The
+// value is written straight into the RTL flops, so that saturation is reached without 2^32 frames.
+module dj_tb_stats_preload (
+    input logic clk_i
+);
+  import dj_tb_pkg::*;
+
+  initial stat_preload_bound = 1;
+
+  always @(negedge clk_i) begin
+    while (stat_preload_q.size() != 0) begin
+      stat_preload_t request;
+      request = stat_preload_q.pop_front();
+      case (request.counter)
+        0: dj_tb_top.u_dut.u_stats.frames_q = request.value;
+        1: dj_tb_top.u_dut.u_stats.fails_q = request.value;
+        2: dj_tb_top.u_dut.u_stats.rejects_q = request.value;
+        3: dj_tb_top.u_dut.u_stats.corrected_q = request.value;
+        default: dj_tb_top.u_dut.u_stats.hist_q[request.counter-4] = request.value;
+      endcase
+    end
+  end
+endmodule
+
+bind dj_tb_top dj_tb_stats_preload u_stats_preload (.clk_i(clk));
+`endif

@@ -81,6 +81,7 @@ class dj_tests;
       "throughput_long": t_throughput_long();
       "activity": t_activity();
       "full_mode": t_full_mode();
+      "stats_sat": t_stats_sat();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1642,5 +1643,107 @@ class dj_tests;
     end
     if (ratio > 0.45) tb_fail($sformatf("activity ratio %.3f, target 0.45", ratio));
     env.check_idle();
+  endtask
+
+  // statistics counters written near all ones, so that they saturate
+  task automatic preload_stats(logic [31:0] values[$]);
+    if (!stat_preload_bound) tb_fail("the statistics counters cannot be preloaded in this build");
+    foreach (values[n]) stat_preload_q.push_back('{n, values[n]});
+    env.wait_cycles(3);
+    if (stat_preload_q.size() != 0) tb_fail("statistics preload not taken");
+  endtask
+
+  // preload plus the count seen on the stream, held at all ones
+  task automatic expect_stat(logic [11:0] address, logic [31:0] preload, longint unsigned count,
+                             string what);
+    longint unsigned sum;
+    logic [31:0] wanted;
+    sum = 64'(preload) + count;
+    wanted = (sum > 64'hffff_ffff) ? '1 : 32'(sum);
+    host.read_expect(address, wanted, '1, $sformatf("%s, preload 0x%08x and %0d counted", what,
+                                                    preload, count));
+  endtask
+
+  task automatic expect_stats_from(logic [31:0] preload[$]);
+    expect_stat(REG_STAT_FRAMES, preload[0], 64'(sb.decoded), "STAT_FRAMES");
+    expect_stat(REG_STAT_FAILS, preload[1], 64'(sb.fails), "STAT_FAILS");
+    expect_stat(REG_STAT_REJECTS, preload[2], 64'(sb.rejects), "STAT_REJECTS");
+    expect_stat(REG_STAT_CORRECTED, preload[3], sb.corrected, "STAT_CORRECTED");
+    for (int n = 0; n < 32; n++) begin
+      expect_stat(REG_STAT_HIST + 12'(4 * n), preload[4+n], 64'(sb.hist[n]),
+                  $sformatf("STAT_HIST[%0d]", n));
+    end
+  endtask
+
+  // Noise frames never converge, so they fail at their limit. The preload is a state that
+  // traffic can reach: every earlier frame failed at iteration 3. Phase one leaves every counter
+  // but STAT_REJECTS below all ones and phase two takes each one past it.
+  task automatic t_stats_sat();
+    localparam logic [31:0] TOP = '1;
+    dj_code_info code;
+    dj_frame noise[5];
+    longint unsigned flips[5];
+    longint unsigned later_flips;
+    logic [31:0] preload[$];
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+
+    // flips of the noise frames from the model
+    foreach (noise[n]) begin
+      dj_cpl_t user;
+      noise[n] = env.random_frame(code.t, 24);
+      noise[n].kind = "noise";
+      user = model_result(0, 3, 0, noise[n]);
+      if (user.pass || user.iters != 5'd3) begin
+        tb_fail($sformatf("noise frame %0d: pass %0d after %0d iterations in the model", n,
+                          user.pass, user.iters));
+      end
+      flips[n] = 64'(user.flips);
+    end
+    later_flips = flips[1] + flips[2] + flips[3] + flips[4];
+    if (later_flips < 2) tb_fail($sformatf("noise frames flip only %0d bits", later_flips));
+
+    preload = '{TOP - 4, TOP - 4, TOP - 1, 32'(64'(TOP) - flips[0] - (later_flips + 1) / 2)};
+    for (int n = 0; n < 32; n++) preload.push_back((n == 3) ? TOP - 4 : 0);
+    preload_stats(preload);
+    expect_stats_from(preload);
+
+    // phase one: iterations 1 and 3, one reject
+    env.sink.set_mode(SINK_RANDOM);
+    env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+    env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    env.job_with_frame(env.desc(0, 3, 0, 1), noise[0]);
+    finish_traffic();
+    if (sb.corrected != flips[0]) tb_fail("phase one flip count differs from the model");
+    expect_stats_from(preload);
+    host.read_expect(REG_STAT_REJECTS, TOP, '1, "STAT_REJECTS at the top");
+
+    // phase two: four more at iteration 3, two at iteration 1, two rejects
+    for (int n = 0; n < 2; n++) begin
+      env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+      env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    end
+    for (int n = 1; n < 5; n++) env.job_with_frame(env.desc(0, 3, 0, 1), noise[n]);
+    finish_traffic();
+    if (sb.decoded != 8 || sb.fails != 5 || sb.hist[3] != 5 || sb.rejects != 3) begin
+      tb_fail($sformatf("%0d frames, %0d fails, %0d at iteration 3 and %0d rejects counted",
+                        sb.decoded, sb.fails, sb.hist[3], sb.rejects));
+    end
+    expect_stats_from(preload);
+    host.read_expect(REG_STAT_FRAMES, TOP, '1, "STAT_FRAMES saturated");
+    host.read_expect(REG_STAT_FAILS, TOP, '1, "STAT_FAILS saturated");
+    host.read_expect(REG_STAT_REJECTS, TOP, '1, "STAT_REJECTS saturated");
+    host.read_expect(REG_STAT_CORRECTED, TOP, '1, "STAT_CORRECTED saturated");
+    host.read_expect(REG_STAT_HIST + 12'(12), TOP, '1, "STAT_HIST[3] saturated");
+
+    // clear, then counting again from zero
+    host.write_expect(REG_CTRL, 1, RESP_OKAY, "CTRL clear");
+    sb.clear_stats();
+    env.check_stats();
+    env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+    env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    env.job_with_frame(env.desc(0, 3, 0, 1), noise[0]);
+    finish_traffic();
+    env.check_stats();
   endtask
 endclass
