@@ -100,9 +100,16 @@ issues does not pass yet.
      - With early termination a long head frame holds its slot while the
        partner's finished frames fill the hard-decision buffers.
      - minor
-     - Accepted as a throughput loss under uneven early termination only. The
-       buffer count is a build parameter.
-     - none
+     - Accepted, and the buffer count is a build parameter. Test ``r13`` runs a
+       frame that never converges at limit 31 ahead of 12 one-iteration frames on
+       the shipped build. Once the three free buffers hold finished frames, the
+       partner slot waits 410 cycles per head frame (its 12 results spread over
+       784 cycles against 374 alone). The group still takes 1,006 cycles against
+       a bound of 1,007 (the head frame alone, 575 cycles, then 12 frames at the
+       buffered output rate of 36 cycles), so no loss is seen on the decoded
+       stream, because in-order output holds those frames behind the head in
+       any case.
+     - ``r13``
    * - R14
      - The cell estimate of the plan is low.
      - minor

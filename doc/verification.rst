@@ -313,6 +313,9 @@ t_enc_throughput     cycles per codeword with the input always valid and the out
 t_stats_sat          counters written near all ones in the flops, in a state traffic     statistics
                      can reach, then frames, fails, rejects, flips and the bin of
                      iteration 3 driven past the top, then the clear control
+t_r13                a frame that never converges at limit 31 ahead of 12                R13
+                     one-iteration frames, three times, output always ready, against
+                     the head frame alone and the 12 frames alone
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the

@@ -82,6 +82,7 @@ class dj_tests;
       "activity": t_activity();
       "full_mode": t_full_mode();
       "stats_sat": t_stats_sat();
+      "r13": t_r13();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1745,5 +1746,129 @@ class dj_tests;
     env.job_with_frame(env.desc(0, 3, 0, 1), noise[0]);
     finish_traffic();
     env.check_stats();
+  endtask
+
+  // decode results by result order, with the cycle each was seen
+  longint unsigned result_cycle[int unsigned];
+
+  task automatic record_results();
+    int unsigned seen;
+    seen = hd_monitor.done_count;
+    forever begin
+      @(negedge env.vif.clk);
+      while (seen != hd_monitor.done_count) result_cycle[seen++] = env.vif.cycle;
+    end
+  endtask
+
+  // One group of jobs, an optional head frame at limit 31 that never converges and then
+  // one-iteration frames. The cycles run from the first push to the last output beat.
+  task automatic r13_group(bit head, int quick, output longint unsigned cycles,
+                           output int unsigned first);
+    longint unsigned start;
+    env.wait_done();
+    env.wait_cycles(20);
+    first = sb.finished_q.size();
+    start = env.vif.cycle;
+    if (head) begin
+      dj_frame frame;
+      frame = env.random_frame(env.code_of(0).t, 24);
+      frame.kind = "noise";
+      env.job_with_frame(env.desc(0, 31, 0, 1), frame);
+    end
+    for (int n = 0; n < quick; n++) begin
+      env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    end
+    env.wait_done();
+    cycles = sb.last_output_cycle - start;
+  endtask
+
+  // result cycles of jobs first to first + count - 1, from the first result to the last
+  function longint unsigned result_span(int unsigned first, int count);
+    longint unsigned low;
+    longint unsigned high;
+    low = '1;
+    high = 0;
+    for (int n = 0; n < count; n++) begin
+      longint unsigned at;
+      at = result_cycle[sb.finished_q[first+n].done_order];
+      if (at < low) low = at;
+      if (at > high) high = at;
+    end
+    return high - low;
+  endfunction
+
+  // A long head frame keeps its hard-decision buffer while the partner slot's results fill the
+  // others, and the partner then waits for the head's output. Without that wait the group would
+  // take no less than the head frame alone followed by the quick frames' output at the rate of
+  // frames that wait in full buffers, which is the bound the loss is taken against.
+  task automatic t_r13();
+    localparam int QUICK = 12;
+    localparam int GROUPS = 3;
+    longint unsigned quick_cycles;
+    longint unsigned quick_span;
+    longint unsigned head_cycles;
+    longint unsigned mixed_cycles;
+    longint unsigned mixed_span;
+    longint unsigned output_gaps;
+    real mixed;
+    real bound;
+    real gap;
+    int unsigned first;
+    int hd_bufs;
+    int offset;
+    hd_bufs = int'(env.cfg.hd_bufs);
+    if (hd_bufs < 3) tb_fail($sformatf("%0d hard-decision buffers, the test needs 3", hd_bufs));
+    env.load_code(0, env.case_short);
+    fork
+      record_results();
+    join_none
+
+    r13_group(0, QUICK, quick_cycles, first);
+    quick_span = result_span(first, QUICK);
+    r13_group(1, 0, head_cycles, first);
+    if (sb.finished_q[first].seen_user[4:0] != 5'd31) tb_fail("head frame alone ended before its limit");
+
+    mixed_cycles = 0;
+    mixed_span = 0;
+    output_gaps = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      longint unsigned cycles;
+      dj_job head_job;
+      int ahead;
+      r13_group(1, QUICK, cycles, first);
+      mixed_cycles += cycles;
+      mixed_span += result_span(first + 1, QUICK);
+      head_job = sb.finished_q[first];
+      if (head_job.seen_user[4:0] != 5'd31) tb_fail($sformatf("%s ended before its limit", head_job.name()));
+
+      // every buffer but the head's holds a finished quick frame before the head's result
+      ahead = 0;
+      for (int n = 1; n <= QUICK; n++) begin
+        if (sb.finished_q[first+n].done_order < head_job.done_order) ahead++;
+      end
+      if (ahead != hd_bufs - 1) begin
+        tb_fail($sformatf("group %0d: %0d quick results before the head's, %0d buffers", group,
+                          ahead, hd_bufs));
+      end
+
+      // first beats of the quick frames that waited in full buffers
+      offset = sb.first_beat_cycles.size() - sb.finished_q.size();
+      output_gaps += sb.first_beat_cycles[offset+first+hd_bufs-1]
+                     - sb.first_beat_cycles[offset+first+1];
+    end
+    env.check_idle();
+
+    mixed = real'(mixed_cycles) / GROUPS;
+    gap = real'(output_gaps) / (GROUPS * (hd_bufs - 2));
+    bound = real'(head_cycles) + QUICK * gap;
+    $display("METRIC r13_cycles quick_alone %0d head_alone %0d mixed %.1f for %0d quick frames",
+             quick_cycles, head_cycles, mixed, QUICK);
+    $display("METRIC r13_partner_wait %.1f cycles per head frame, %0d quick results spread over %0d cycles alone and %.1f behind the head",
+             real'(mixed_span) / GROUPS - real'(quick_span), QUICK, quick_span,
+             real'(mixed_span) / GROUPS);
+    $display("METRIC r13_loss %.1f cycles per head frame (%.1f%%), group %.1f cycles against a bound of %.1f, buffered output %.1f cycles per frame",
+             mixed - bound, 100.0 * (mixed - bound) / bound, mixed, bound, gap);
+    $display("METRIC r13_cycles_per_frame mixed %.1f bound %.1f quick_alone %.1f",
+             mixed / (QUICK + 1), bound / (QUICK + 1), real'(quick_cycles) / QUICK);
   endtask
 endclass
