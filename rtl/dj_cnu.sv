@@ -12,7 +12,7 @@ module dj_cnu
     input logic rst_ni,
     input logic test_en_i,
 
-    // edge-sign read (stage I), data in stage R
+    // edge-sign read (stage I), data in stage F
     input  logic                         sign_rd_en_i,
     input  logic                         sign_rd_slot_i,
     input  logic [ COL_W-1:0]            sign_rd_col_i,
@@ -128,8 +128,7 @@ module dj_cnu
   dj_ram_1r1w #(
       .DEPTH     (SIGN_DEPTH),
       .WIDTH     (ROWS),
-      .WRITE_MASK(1'b0),
-      .READ_LATENCY(1)
+      .WRITE_MASK(1'b0)
   ) u_sign_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -351,8 +351,7 @@ module dj_codetab
 
   dj_ram_1r1w #(
       .DEPTH(SHIFT_DEPTH),
-      .WIDTH(SHIFT_ROW_W),
-      .READ_LATENCY(1)
+      .WIDTH(SHIFT_ROW_W)
   ) u_shift_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

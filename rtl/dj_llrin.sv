@@ -459,8 +459,7 @@ module dj_llrin
     dj_ram_1r1w #(
         .DEPTH     (DEPTH),
         .WIDTH     (LLR_WORD_W),
-        .WRITE_MASK(1'b0),
-        .READ_LATENCY(1)
+        .WRITE_MASK(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

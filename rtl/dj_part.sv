@@ -13,7 +13,7 @@ module dj_part
     input logic rst_ni,
     input logic test_en_i,
 
-    // issue (stage I) and its reads (stage R)
+    // issue (stage I) and its reads (stage F)
     // the LLR buffer, code slot and bank only address RAMs outside the partition
     /* verilator lint_off UNUSEDSIGNAL */
     input dj_issue_t                               issue_i,
@@ -93,16 +93,12 @@ module dj_part
   ctx_t                                      ctx_q          [         STAGES];
   logic [STAGES-1:0]                         stage_live;
 
-  // shifts travel from stage R to the reverse rotate in stage B
-  logic [MAX_MB-1:0][    Z_W-1:0]            fwd_shift_d;
-  logic [MAX_MB-1:0][    Z_W-1:0]            fwd_shift_q;
-  logic [MAX_MB-1:0][SHIFT_W-1:0]            shift_q        [STAGE_F:STAGE_B];
+  // shifts travel from stage F to the reverse rotate in stage B
+  logic [MAX_MB-1:0][    Z_W-1:0]            fwd_shift;
+  logic [MAX_MB-1:0][SHIFT_W-1:0]            shift_q        [STAGE_V1:STAGE_B];
 
-  logic [ LANES-1:0][  MSG_W-1:0]            lambda_r_q;
   logic [ LANES-1:0][  MSG_W-1:0]            lambda_f_q;
-  logic                                      lambda_r_en;
   logic                                      lambda_f_en;
-  logic                                      lambda_r_clk;
   logic                                      lambda_f_clk;
 
   // row state and edge signs of the reading slot
@@ -114,6 +110,7 @@ module dj_part
   logic [MAX_MB-1:0][  LANES-1:0]            state_sign;
 
   logic [MAX_MB-1:0][  LANES-1:0][MSG_W-1:0] alpha_row;
+  logic [MAX_MB-1:0][  LANES-1:0][MSG_W-1:0] alpha_signed;
   logic [MAX_MB-1:0][  LANES-1:0][MSG_W-1:0] alpha_lane;
   logic [MAX_MB-1:0]                         fwd_en;
 
@@ -199,21 +196,19 @@ module dj_part
 
   // shift amounts, forward rotate by (z - s) mod z
   for (genvar row = 0; row < MAX_MB; row++) begin : g_fwd_shift
-    assign fwd_shift_d[row] = (shift_i[row] == '0) ? '0 : ctx_q[STAGE_R].z - Z_W'(shift_i[row]);
+    assign fwd_shift[row] = (shift_i[row] == '0) ? '0 : ctx_q[STAGE_F].z - Z_W'(shift_i[row]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_shift_q <= '0;
-      for (int unsigned stage = STAGE_F; stage <= STAGE_B; stage++) begin
+      for (int unsigned stage = STAGE_V1; stage <= STAGE_B; stage++) begin
         shift_q[stage] <= '0;
       end
     end else begin
-      if (stage_live[STAGE_R]) begin
-        fwd_shift_q      <= fwd_shift_d;
-        shift_q[STAGE_F] <= shift_i;
+      if (stage_live[STAGE_F]) begin
+        shift_q[STAGE_V1] <= shift_i;
       end
-      for (int unsigned stage = STAGE_V1; stage <= STAGE_B; stage++) begin
+      for (int unsigned stage = STAGE_V2; stage <= STAGE_B; stage++) begin
         if (stage_live[stage-1]) begin
           shift_q[stage] <= shift_q[stage-1];
         end
@@ -222,21 +217,7 @@ module dj_part
   end
 
   // channel values wait for the APP sum
-  assign lambda_r_en = stage_live[STAGE_R];
   assign lambda_f_en = stage_live[STAGE_F];
-
-  dj_clkgate #(
-      .BITS(LAMBDA_BITS)
-  ) u_lambda_r_gate (
-      .clk_i    (clk_i),
-      .en_i     (lambda_r_en),
-      .test_en_i(test_en_i),
-      .clk_o    (lambda_r_clk)
-  );
-
-  always_ff @(posedge lambda_r_clk) begin
-    lambda_r_q <= llr_i;
-  end
 
   dj_clkgate #(
       .BITS(LAMBDA_BITS)
@@ -248,7 +229,7 @@ module dj_part
   );
 
   always_ff @(posedge lambda_f_clk) begin
-    lambda_f_q <= lambda_r_q;
+    lambda_f_q <= llr_i;
   end
 
   // check-node state, edge signs and accumulators
@@ -312,9 +293,17 @@ module dj_part
       .idx_i       (state_idx),
       .owner_i     (state_owner),
       .total_sign_i(state_sign),
-      .edge_sign_i (edge_sign),
+      .edge_sign_i ('0),
       .alpha_o     (alpha_row)
   );
+
+  // The edge signs arrive in stage F, a cycle after α is formed, so α is negated there.
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_edge_sign
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign alpha_signed[row][lane] = edge_sign[row][lane] ? -alpha_row[row][lane]
+                                                            : alpha_row[row][lane];
+    end
+  end
 
   // forward rotate, row r of block row i meets lane (r + s) mod z
   for (genvar row = 0; row < MAX_MB; row++) begin : g_fwd
@@ -329,8 +318,8 @@ module dj_part
         .test_en_i(test_en_i),
         .en_i   (fwd_en[row]),
         .z_i    (ctx_q[STAGE_F].z),
-        .shift_i(fwd_shift_q[row]),
-        .data_i (alpha_row[row]),
+        .shift_i(fwd_shift[row]),
+        .data_i (alpha_signed[row]),
         .data_o (alpha_lane[row])
     );
   end
@@ -449,7 +438,7 @@ module dj_part
 
   quiet_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(|stage_live) |-> !(|fwd_en) && !(|rev_en) && !lambda_r_en && !lambda_f_en
+                   !(|stage_live) |-> !(|fwd_en) && !(|rev_en) && !lambda_f_en
                    && !hd_we_o && !flip_valid_o);
 `endif
 
