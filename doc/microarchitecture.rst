@@ -51,7 +51,7 @@ dj_codetab keeps every bank's parameters in flops and drives all of them on
 reads a job's parameters from ``code_o`` with the job's slot and bank and may
 register what it needs when the job starts. Shifts live in a two-port RAM with
 one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
-column slot. The row is read in stage I and is available in stage R.
+column slot. The row is read in stage I and is available in stage F.
 
 A commit is answered one cycle after it reaches dj_codetab. The shadow's
 validation, a multiply and a set of compares behind a 16-way bank select, is
@@ -89,9 +89,11 @@ stage is one register.
 Stage Work
 ===== ==================================================================================
 I     dj_sched drives ``issue_o``; LLR, shift and edge-sign RAM reads are issued
-R     LLR, shifts and edge signs arrive; α is formed in row order from the issuing slot's
-      row state, the edge sign and ``k``
-F     forward rotate of α into lane order, one dj_shift per block row
+R     α is formed in row order from the issuing slot's row state and ``k``, with the
+      row's sign product as its sign
+F     LLR, shifts and edge signs arrive; α is negated where the edge sign is set and
+      rotated into lane order by ``(Z - s) mod Z``, one dj_shift per block row; λ is
+      registered
 V1    APP = λ + Σ α
 V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
 B     reverse rotate of β and the hard decision into row order; hard decisions are
@@ -126,12 +128,49 @@ overwrites the words of the previous one, and the decode result
 (``done_valid_o`` of dj_sched) follows the syndrome result of the last pass, four
 cycles after that pass's last write.
 
+Two depths decide whether the slots alternate without a bubble. The decision
+depth is the 8 cycles from the issue of a pass's last column in cycle ``t`` to
+``synd_valid_i`` in ``t + 8``, after which the slot's next pass can issue in
+``t + 9``. The row-state depth is the number of cycles from ``t`` to the cycle
+at whose end the slot's row state is loaded, 7 in split mode and 9 in full mode,
+and the next pass reads that state in stage R, one cycle after its issue. The
+partner issues its pass of ``C'`` columns in cycles ``t + 1`` to ``t + C'``, so
+the waiting slot follows it without a gap when the decision depth is at most
+``C'`` and the row-state depth at most ``C' + 1``. The 2,048-bit code at four partitions has ``C' = 8`` and
+meets both limits exactly in full mode and with two cycles to spare on the row
+state in split mode. A shorter partner pass leaves a gap of the difference.
+
 The row accumulators of a partition are shared by both slots. The last column
 of one slot's pass leaves stage C one cycle before the first column of the
 other slot's pass enters it, and the first column of a pass loads the
 accumulators instead of updating them. Rows of block rows at or above ``Mb``
 and lanes at or above ``Z`` are never enabled, so their accumulators hold the
 neutral value and contribute nothing to the exchange.
+
+Memories
+--------
+
+Every RAM sits behind ``dj_ram_1r1w`` or ``dj_ram_1rw``. Synthesis builds an
+array of more than 4,096 bits from IHP SRAM macros of at most 1,024 words, tiled
+into macro rows and into 32-bit (two-port) or 64-bit (single-port) columns, and
+a smaller array from flops. At the slow corner a macro takes 5.2 ns (64 to 256
+words) to 7.4 ns (1,024 words) from clock to data, so every macro output goes
+straight into a register inside the wrapper, and the macro-row select follows
+that register. A read whose enable and address are sampled at one edge gives
+its data from the second edge after it, and the data is held until the next
+read's data arrives. The flop arrays have the same two-cycle read latency.
+
+The decoder's RAMs are read in stage I, and their data is used in stage F. The
+sizes are those of the shipped build.
+
+============================= ========== ============ ==================================== =========================================
+RAM                           Unit       Words x bits Read in stage I when                 Use in stage F
+============================= ========== ============ ==================================== =========================================
+LLR buffer, one per partition dj_llrin   54 x 400     the partition is enabled             λ register
+shifts                        dj_codetab 288 x 168    every column                         forward rotate by ``(Z - s) mod Z``,
+                                                                                           ``s`` carried on to stage B
+edge signs                    dj_cnu     36 x 480     enabled and not on the first pass    negation of α
+============================= ========== ============ ==================================== =========================================
 
 Issue rules
 -----------
