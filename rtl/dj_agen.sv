@@ -24,7 +24,6 @@ module dj_agen
     input logic [MAX_MB-1:0][LANES-1:0][IDX_W-1:0] idx_i,
     input logic [MAX_MB-1:0][LANES-1:0]            owner_i,
     input logic [MAX_MB-1:0][LANES-1:0]            total_sign_i,
-    input logic [MAX_MB-1:0][LANES-1:0]            edge_sign_i,
 
     output logic [MAX_MB-1:0][LANES-1:0][MSG_W-1:0] alpha_o
 );
@@ -48,20 +47,18 @@ module dj_agen
     assign lane_used[lane] = (Z_W'(lane) < z_i);
   end
 
-  // magnitude select, scale by k/8, sign
+  // magnitude select, scale by k/8, row sign
   for (genvar row = 0; row < MAX_MB; row++) begin : g_edge_row
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       logic             take_min2;
       logic [MAG_W-1:0] magnitude;
       logic [MSG_W-1:0] scaled;
-      logic             negative;
 
       assign take_min2 = (idx_i[row][lane] == col_i[IDX_W-1:0]) && (!full_i || owner_i[row][lane]);
       assign magnitude = take_min2 ? min2_i[row][lane] : min1_i[row][lane];
       assign product[row][lane] = PROD_W'(magnitude) * PROD_W'(k_i) + PROD_W'(4);
       assign scaled = {1'b0, product[row][lane][3+:MAG_W]};
-      assign negative = total_sign_i[row][lane] ^ edge_sign_i[row][lane];
-      assign alpha_d[row][lane] = !lane_used[lane] ? '0 : negative ? -scaled : scaled;
+      assign alpha_d[row][lane] = !lane_used[lane] ? '0 : total_sign_i[row][lane] ? -scaled : scaled;
     end
   end
 

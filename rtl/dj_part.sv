@@ -293,11 +293,10 @@ module dj_part
       .idx_i       (state_idx),
       .owner_i     (state_owner),
       .total_sign_i(state_sign),
-      .edge_sign_i ('0),
       .alpha_o     (alpha_row)
   );
 
-  // The edge signs arrive in stage F, a cycle after α is formed, so α is negated there.
+  // The edge signs arrive in stage F, a cycle after alpha is formed, so alpha is negated there.
   for (genvar row = 0; row < MAX_MB; row++) begin : g_edge_sign
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign alpha_signed[row][lane] = edge_sign[row][lane] ? -alpha_row[row][lane]
