@@ -96,6 +96,8 @@ bind dj_sched dj_fv_sched #(
     .admit_slot    (admit_slot),
     .result_hit    (result_hit),
     .stop          (stop),
+    .ready         (ready_now),
+    .issue         (issue_o),
     .last_col      ({slot_q[1].last_col, slot_q[0].last_col}),
     .active        (~slot_free)
 );

@@ -22,6 +22,8 @@ module dj_fv_sched
     input logic                                 admit_slot,
     input logic      [          1:0]            result_hit,
     input logic      [          1:0]            stop,
+    input logic      [          1:0]            ready,
+    input dj_issue_t                            issue,
     input logic      [          1:0][COL_W-1:0] last_col,
     input logic      [          1:0]            active
 );
@@ -103,6 +105,36 @@ module dj_fv_sched
     end
   end
 
+  // slot of the last pass, and a pass start with both slots ready
+  logic pass_start;
+  logic pass_seen_q;
+  logic last_pass_q;
+  logic last_pass;
+  logic contest;
+  logic contest_q;
+  logic contest_last_q;
+
+  assign pass_start = issue.valid && issue.first_col;
+  assign last_pass  = pass_start ? issue.slot : last_pass_q;
+  assign contest    = ready == 2'b11 && !(issue.valid && !issue.last_col)
+      && (pass_seen_q || pass_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_seen_q    <= 1'b0;
+      last_pass_q    <= 1'b0;
+      contest_q      <= 1'b0;
+      contest_last_q <= 1'b0;
+    end else begin
+      if (pass_start) begin
+        pass_seen_q <= 1'b1;
+        last_pass_q <= issue.slot;
+      end
+      contest_q      <= contest;
+      contest_last_q <= last_pass;
+    end
+  end
+
   // iteration time per slot, from admission or the last result, while the slot decodes
   localparam int unsigned TIME_W = 8;
 
@@ -167,11 +199,18 @@ module dj_fv_sched
   sched_iteration_bound_1 :
   assert property (@(posedge clk_i) !rst_ni || !active[1] || elapsed_q[1] < bound[1]);
 
+  // the slots alternate passes
+  sched_slots_alternate :
+  assert property (@(posedge clk_i) !rst_ni || !contest_q
+      || (pass_start && issue.slot != contest_last_q));
+
   sched_pair_done :
   cover property (@(posedge clk_i) rst_ni && job_done && active != '0);
   sched_held_iteration :
   cover property (@(posedge clk_i) rst_ni && result_hit[0] && partner_q[0] != '0
       && elapsed_q[0] + 3 >= bound[0]);
+  sched_contest_after_1 :
+  cover property (@(posedge clk_i) rst_ni && contest_q && contest_last_q);
 `else
   frame_in_free_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -192,6 +231,10 @@ module dj_fv_sched
   sched_llr_kept_until_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_q && !job_done && llr_free_o |-> llr_free_buf_o != job_llr_q);
+
+  sched_slots_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      contest_q |-> pass_start && issue.slot != contest_last_q);
 
   sched_iteration_bound_0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active[0] |-> elapsed_q[0] < bound[0]);
