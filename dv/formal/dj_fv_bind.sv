@@ -115,5 +115,16 @@ bind dj_llrin dj_fv_llrin #(
     .frame_ready_i (frame_ready_i),
     .llr_free_i    (llr_free_i),
     .llr_free_buf_i(llr_free_buf_i),
-    .buf_pick      (buf_pick)
+    .buf_pick      (buf_pick),
+    .stage_a       (stage_a_q),
+    .stage_b       (stage_b_q),
+    .a_job         (a_job_q),
+    .b_job         (b_job_q),
+    .buf_state     ({<<2{buf_state_q}}),
+    .ctx_valid     (ctx_valid_q),
+    .ctx_job       (ctx_job_q),
+    .ctx_buf       (ctx_buf_q),
+    .record_count  (record_count),
+    .records       (u_records.entries_q),
+    .record_rd     (u_records.rd_ptr_q)
 );

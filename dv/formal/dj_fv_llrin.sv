@@ -1,7 +1,9 @@
 module dj_fv_llrin
   import dj_pkg::*;
 #(
-    parameter int unsigned BUFS = 3
+    parameter int unsigned BUFS = 3,
+    localparam int unsigned RECORD_W = $clog2(BUFS + 1),
+    localparam int unsigned POINTER_W = (BUFS > 1) ? $clog2(BUFS) : 1
 ) (
     input logic                      clk_i,
     input logic                      rst_ni,
@@ -13,7 +15,18 @@ module dj_fv_llrin
     input logic                      frame_ready_i,
     input logic                      llr_free_i,
     input logic      [LLR_BUF_W-1:0] llr_free_buf_i,
-    input logic      [LLR_BUF_W-1:0] buf_pick
+    input logic      [LLR_BUF_W-1:0] buf_pick,
+    input logic                      stage_a,
+    input logic                      stage_b,
+    input dj_job_t                   a_job,
+    input dj_job_t                   b_job,
+    input logic      [ BUFS-1:0][1:0] buf_state,
+    input logic                      ctx_valid,
+    input dj_job_t                   ctx_job,
+    input logic      [LLR_BUF_W-1:0] ctx_buf,
+    input logic      [ RECORD_W-1:0] record_count,
+    input dj_frame_t                 records       [BUFS],
+    input logic      [POINTER_W-1:0] record_rd
 );
 
   localparam int unsigned HELD_W = $clog2(BUFS + 2);
@@ -123,6 +136,65 @@ module dj_fv_llrin
     held_job_q <= job_i;
   end
 
+  // buffer states against ownership, and the frames loaded against the records and the context
+  localparam logic [1:0] BUF_FREE = 2'd0;
+  localparam logic [1:0] BUF_LOAD = 2'd1;
+  localparam logic [1:0] BUF_HELD = 2'd2;
+
+  logic staged_ok;
+  logic states_ok;
+  logic records_ok;
+  logic tracked_ok;
+
+  assign staged_ok = hold_q == stage_a && (!stage_a || a_job == held_job_q)
+      && (!stage_b || (stage_a && b_job == held_job_q));
+
+  always_comb begin
+    states_ok = 1'b1;
+    for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
+      states_ok = states_ok && buf_state[buffer] != 2'd3
+          && owned_q[buffer] == (buf_state[buffer] != BUF_FREE)
+          && handed_q[buffer] == (buf_state[buffer] == BUF_HELD);
+    end
+  end
+
+  function automatic logic loading(input logic [LLR_BUF_W-1:0] buffer);
+    return 32'(buffer) < BUFS && buf_state[buffer] == BUF_LOAD;
+  endfunction
+
+  always_comb begin
+    dj_frame_t entry;
+    dj_frame_t other;
+    records_ok = 32'(loaded_q) == 32'(ctx_valid) + 32'(record_count)
+        && (!ctx_valid || ctx_job.reject || loading(ctx_buf));
+    for (int unsigned place = 0; place < BUFS; place++) begin
+      entry = records[(32'(record_rd)+place)%BUFS];
+      if (place < 32'(record_count) && !entry.job.reject) begin
+        records_ok = records_ok && loading(entry.llr_buf)
+            && (!ctx_valid || ctx_job.reject || entry.llr_buf != ctx_buf);
+        for (int unsigned later = place + 1; later < BUFS; later++) begin
+          other = records[(32'(record_rd)+later)%BUFS];
+          if (later < 32'(record_count) && !other.job.reject) begin
+            records_ok = records_ok && entry.llr_buf != other.llr_buf;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    dj_frame_t entry;
+    entry = records[(32'(record_rd)+32'(frame_ahead_q))%BUFS];
+    if (!frame_q) begin
+      tracked_ok = 1'b1;
+    end else if (32'(frame_ahead_q) < 32'(record_count)) begin
+      tracked_ok = entry.job == frame_job_q && (frame_job_q.reject || entry.llr_buf == frame_buf_q);
+    end else begin
+      tracked_ok = 32'(frame_ahead_q) == 32'(record_count) && ctx_valid && ctx_job == frame_job_q
+          && (frame_job_q.reject || ctx_buf == frame_buf_q);
+    end
+  end
+
 `ifdef FORMAL
   // the queue head is stable until taken, and dj_sched frees only a buffer it was handed
   job_head_stable :
@@ -137,12 +209,25 @@ module dj_fv_llrin
   assert property (@(posedge clk_i) !rst_ni || !frame_leaves
       || (frame_o.job == frame_job_q && (frame_job_q.reject || frame_o.llr_buf == frame_buf_q)));
 
+  // induction invariants
+  llrin_staged_head :
+  assert property (@(posedge clk_i) !rst_ni || staged_ok);
+  llrin_buffer_states :
+  assert property (@(posedge clk_i) !rst_ni || states_ok);
+  llrin_records_loaded :
+  assert property (@(posedge clk_i) !rst_ni || records_ok);
+  llrin_tracked_queued :
+  assert property (@(posedge clk_i) !rst_ni || tracked_ok);
+
   llrin_all_held :
   cover property (@(posedge clk_i) rst_ni && frame_leaves && !frame_job_q.reject && owned_q == '1);
   llrin_buffer_reused :
   cover property (@(posedge clk_i) rst_ni && alloc && pick_free && freed_q[buf_pick]);
   llrin_reject_record :
   cover property (@(posedge clk_i) rst_ni && frame_leaves && frame_job_q.reject && loaded_q > 1);
+  llrin_pool_full :
+  cover property (@(posedge clk_i) rst_ni && owned_q == '1 && handed_q == '0
+      && 32'(record_count) == BUFS && ctx_valid && ctx_job.reject);
 `else
   job_head_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> job_valid_i && job_i == held_job_q);
@@ -154,6 +239,15 @@ module dj_fv_llrin
   llrin_record_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_leaves
       |-> frame_o.job == frame_job_q && (frame_job_q.reject || frame_o.llr_buf == frame_buf_q));
+
+  llrin_staged_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged_ok);
+  llrin_buffer_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) states_ok);
+  llrin_records_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) records_ok);
+  llrin_tracked_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tracked_ok);
 `endif
 
 endmodule

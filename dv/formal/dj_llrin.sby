@@ -1,22 +1,22 @@
 # The shipped three LLR buffers, two partitions of 8 lanes and codes of up to 8 block columns.
 # Allocation reads only the buffer states and the record queue holds one record per buffer,
-# so the lane and column counts only change how long a frame takes to load. Every buffer held
-# at once, a buffer allocated again after its free and a reject record behind a loaded frame
-# are reached by cover. Bounded proof, depth 14 cycles from reset, which is long enough for a
-# buffer to be allocated, handed over, freed and allocated again.
+# so the lane and column counts only change how long a frame takes to load. The proof is
+# unbounded (k-induction). Every buffer held at once, a buffer allocated again after its free,
+# a reject record behind a loaded frame and a full pool (three loaded buffers with their
+# records queued and a reject frame being dropped) are reached by cover.
 
 [tasks]
 proof
 cover
 
 [options]
-proof: mode bmc
-proof: depth 14
+proof: mode prove
+proof: depth 6
 cover: mode cover
 cover: depth 20
 
 [engines]
-proof: abc bmc3
+proof: smtbmc yices
 cover: smtbmc yices
 
 [script]
