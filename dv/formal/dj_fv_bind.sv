@@ -77,7 +77,9 @@ bind dj_out dj_fv_out #(
 
 bind dj_sched dj_fv_sched #(
     .HD_BUFS (CFG.hd_bufs),
-    .LLR_BUFS(CFG.llr_bufs)
+    .LLR_BUFS(CFG.llr_bufs),
+    .PARTS   (CFG.parts),
+    .MAX_NB  (CFG.max_nb)
 ) u_fv_sched (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -99,7 +101,13 @@ bind dj_sched dj_fv_sched #(
     .ready         (ready_now),
     .issue         (issue_o),
     .last_col      ({slot_q[1].last_col, slot_q[0].last_col}),
-    .active        (~slot_free)
+    .active        (~slot_free),
+    .hd_buf        ({slot_q[1].hd_buf, slot_q[0].hd_buf}),
+    .llr_buf       ({slot_q[1].llr_buf, slot_q[0].llr_buf}),
+    .hd_busy       (hd_busy_q),
+    .hd_next_valid (hd_next_valid_q),
+    .hd_next       (hd_next_q),
+    .last_slot     (last_slot_q)
 );
 
 bind dj_llrin dj_fv_llrin #(

@@ -13,7 +13,8 @@ module dj_fv_llrin_top
     input logic         [LLR_BUF_W-1:0] llr_free_buf_i,
     input logic         [    PARTS-1:0] llr_rd_en_i,
     input logic         [LLR_BUF_W-1:0] llr_rd_buf_i,
-    input logic         [    COL_W-1:0] llr_rd_col_i
+    input logic         [    COL_W-1:0] llr_rd_col_i,
+    input dj_code_t                     code          [8][2]
 );
 
   // Three buffers as shipped, so a fourth frame must wait for a free. Eight lanes and eight block
@@ -39,8 +40,14 @@ module dj_fv_llrin_top
   reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
-  // a bank bound to a job cannot be written, so the table is held constant
-  (* anyconst *) dj_code_t code[8][2];
+  // A bank bound to a job cannot be written, so the table is held constant. It is an input held
+  // by an assumption, because read_slang leaves an anyconst array undriven.
+  dj_code_t code_q[8][2];
+
+  always_ff @(posedge clk_i) code_q <= code;
+
+  table_constant :
+  assume property (@(posedge clk_i) init_q || code == code_q);
 
   dj_llrin #(
       .CFG(CFG)

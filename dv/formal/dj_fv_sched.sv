@@ -3,6 +3,8 @@ module dj_fv_sched
 #(
     parameter int unsigned HD_BUFS = 4,
     parameter int unsigned LLR_BUFS = 3,
+    parameter int unsigned PARTS = 2,
+    parameter int unsigned MAX_NB = 8,
     parameter int unsigned SLACK = 10
 ) (
     input logic                                 clk_i,
@@ -25,7 +27,13 @@ module dj_fv_sched
     input logic      [          1:0]            ready,
     input dj_issue_t                            issue,
     input logic      [          1:0][COL_W-1:0] last_col,
-    input logic      [          1:0]            active
+    input logic      [          1:0]            active,
+    input logic      [          1:0][HD_BUF_W-1:0] hd_buf,
+    input logic      [          1:0][LLR_BUF_W-1:0] llr_buf,
+    input logic      [ HD_BUFS-1:0]            hd_busy,
+    input logic                                 hd_next_valid,
+    input logic      [ HD_BUF_W-1:0]            hd_next,
+    input logic                                 last_slot
 );
 
   localparam int unsigned INDEX_W = (HD_BUFS > 1) ? $clog2(HD_BUFS) : 1;
@@ -168,6 +176,61 @@ module dj_fv_sched
     end
   end
 
+  // buffers against the slots, the reservation and the last result
+  localparam int unsigned MAX_PASSES = (MAX_NB + PARTS - 1) / PARTS;
+
+  logic pool_ok;
+  logic slots_ok;
+  logic job_ok;
+  logic ranges_ok;
+
+  function automatic logic hd_pending(input logic [HD_BUF_W-1:0] buffer);
+    return 32'(buffer) < HD_BUFS && hd_owned_q[INDEX_W'(buffer)] && !hd_result_q[INDEX_W'(buffer)];
+  endfunction
+
+  function automatic logic llr_held(input logic [LLR_BUF_W-1:0] buffer);
+    return 32'(buffer) < LLR_BUFS && llr_owned_q[buffer];
+  endfunction
+
+  always_comb begin
+    pool_ok = (hd_result_q & ~hd_owned_q) == '0
+        && (!hd_next_valid || (32'(hd_next) < HD_BUFS && !hd_owned_q[INDEX_W'(hd_next)]));
+    for (int unsigned buffer = 0; buffer < HD_BUFS; buffer++) begin
+      pool_ok = pool_ok
+          && hd_busy[buffer] == (hd_owned_q[buffer] || (hd_next_valid && 32'(hd_next) == buffer));
+    end
+  end
+
+  always_comb begin
+    slots_ok = (active != 2'b11 || (hd_buf[0] != hd_buf[1] && llr_buf[0] != llr_buf[1]))
+        && (!done_valid_o || hd_pending(done_o.hd_buf)) && llr_free_o == done_valid_o
+        && (!llr_free_o || llr_held(llr_free_buf_o));
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (active[slot]) begin
+        slots_ok = slots_ok && hd_pending(hd_buf[slot]) && llr_held(llr_buf[slot])
+            && !(done_valid_o && done_o.hd_buf == hd_buf[slot])
+            && !(llr_free_o && llr_free_buf_o == llr_buf[slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    job_ok = !job_q || (done_valid_o && done_o.hd_buf == job_hd_q && llr_free_buf_o == job_llr_q);
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (active[slot] && hd_buf[slot] == job_hd_q && llr_buf[slot] == job_llr_q) begin
+        job_ok = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ranges_ok = !issue.valid || (active[issue.slot] && issue.col <= last_col[issue.slot]);
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      ranges_ok = ranges_ok && 32'(partner_q[slot]) <= MAX_PASSES
+          && (!active[slot] || 32'(last_col[slot]) < MAX_PASSES);
+    end
+  end
+
 `ifdef FORMAL
   // dj_llrin hands over a frame only in a buffer it holds for it, and dj_out frees a
   // hard-decision buffer once, after its result
@@ -203,6 +266,19 @@ module dj_fv_sched
   sched_slots_alternate :
   assert property (@(posedge clk_i) !rst_ni || !contest_q
       || (pass_start && issue.slot != contest_last_q));
+
+  // induction invariants
+  sched_hd_pool :
+  assert property (@(posedge clk_i) !rst_ni || pool_ok);
+  sched_slot_buffers :
+  assert property (@(posedge clk_i) !rst_ni || slots_ok);
+  sched_job_held :
+  assert property (@(posedge clk_i) !rst_ni || job_ok);
+  sched_ranges :
+  assert property (@(posedge clk_i) !rst_ni || ranges_ok);
+  sched_last_pass :
+  assert property (@(posedge clk_i) !rst_ni || !(pass_seen_q || pass_start)
+      || last_pass == last_slot);
 
   sched_pair_done :
   cover property (@(posedge clk_i) rst_ni && job_done && active != '0);
@@ -240,6 +316,18 @@ module dj_fv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) active[0] |-> elapsed_q[0] < bound[0]);
   sched_iteration_bound_1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active[1] |-> elapsed_q[1] < bound[1]);
+
+  sched_hd_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_ok);
+  sched_slot_buffers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_ok);
+  sched_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ok);
+  sched_ranges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ranges_ok);
+  sched_last_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_seen_q || pass_start |-> last_pass == last_slot);
 `endif
 
 endmodule

@@ -12,7 +12,8 @@ module dj_fv_sched_top
     input logic                     hd_free_i,
     input logic      [HD_BUF_W-1:0] hd_free_buf_i,
     input logic                     synd_ok_i,
-    input logic      [  FLIP_W-1:0] synd_flips_i
+    input logic      [  FLIP_W-1:0] synd_flips_i,
+    input dj_code_t                 code         [8][2]
 );
 
   // Passes of two to four columns keep an iteration under 30 cycles. Two hard-decision buffers
@@ -41,8 +42,14 @@ module dj_fv_sched_top
   reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
-  // the table is constant and every bank passed commit validation
-  (* anyconst *) dj_code_t code[8][2];
+  // The table is constant and every bank passed commit validation. It is an input held by an
+  // assumption, because read_slang leaves an anyconst array undriven and its checks become x.
+  dj_code_t code_q[8][2];
+
+  always_ff @(posedge clk_i) code_q <= code;
+
+  table_constant :
+  assume property (@(posedge clk_i) init_q || code == code_q);
 
   function automatic logic shape_ok(input dj_code_t shape);
     return shape.z >= Z_W'(2) && shape.z <= Z_W'(CFG.lanes) && 32'(shape.nb) >= 2 * PARTS

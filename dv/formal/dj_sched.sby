@@ -2,15 +2,19 @@
 # hard-decision buffers. The partitions are replaced by their fixed latency from the last
 # column of a pass to its syndrome result. Buffer ownership is decided by the admission and
 # free handshakes, and the iteration bound is linear in the pass lengths, so the small codes
-# keep the first iterations of both slots, with one slot held back by the other, within the
-# depth. Bounded proof, depth 24 cycles from reset.
+# keep the first iterations of both slots, with one slot held back by the other, within reach
+# of the cover depth. The proof is unbounded (k-induction). The induction length of 24 exceeds
+# the longest iteration bound (18 cycles with passes of four columns), so a slot that waits
+# for a result no run would deliver breaks the bound inside the window. Invariants in the
+# property module tie the buffer tracking, the last pass and the pass lengths to the
+# scheduler's state. At 16 cycles the induction fails on the iteration bound.
 
 [tasks]
 proof
 cover
 
 [options]
-proof: mode bmc
+proof: mode prove
 proof: depth 24
 cover: mode cover
 cover: depth 30
