@@ -165,6 +165,7 @@ module dj_fv_llrin
   always_comb begin
     dj_frame_t entry;
     dj_frame_t other;
+    other = '0;
     records_ok = 32'(loaded_q) == 32'(ctx_valid) + 32'(record_count)
         && (!ctx_valid || ctx_job.reject || loading(ctx_buf));
     for (int unsigned place = 0; place < BUFS; place++) begin

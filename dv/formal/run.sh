@@ -1,13 +1,19 @@
 #!/usr/bin/env bash
 # usage: dv/formal/run.sh BUILD_DIR [PROOF...]
 # Environment: FORMAL_JOBS (parallel sby runs, default 4), FORMAL_TIMEOUT (seconds per run,
-# default 600), FORMAL_MEMORY_MB (virtual memory of each run, default 4000).
+# default 600), FORMAL_MEMORY_MB (virtual memory of each run, default 4000), FORMAL_RTL (read
+# the RTL from this folder instead, for a planted fault on a copy).
 set -u -o pipefail
 export TMPDIR=/tmp
 
 out=$(mkdir -p "${1:?build folder}" && cd "$1" && pwd) || exit 1
+rtl=""
+if [ -n "${FORMAL_RTL:-}" ]; then
+  rtl=$(cd "$FORMAL_RTL" && pwd) || exit 1
+fi
 shift
 cd "$(dirname "$0")" || exit 1
+here=$(pwd)
 
 # proof name, sby file, proof task, cover task
 table=(
@@ -38,6 +44,13 @@ fi
 run_task() {
   local name=$1 file=$2 task=$3
   local dir=$out/$name-$task start status
+
+  # another RTL folder needs a copy of the sby file with absolute paths
+  if [ -n "$rtl" ]; then
+    sed -e "s|^rtl .*|rtl $rtl|" -e "s| \.\./| $here/../|" "$file" > "$dir.sby"
+    file=$dir.sby
+  fi
+
   start=$(date +%s)
   (
     ulimit -v $((${FORMAL_MEMORY_MB:-4000} * 1024))
@@ -47,7 +60,7 @@ run_task() {
   echo "$status $(($(date +%s) - start))" > "$dir.status"
 }
 export -f run_task
-export out
+export out rtl here
 
 for row in "${selected[@]}"; do
   read -r name file proof cover <<< "$row"
@@ -71,7 +84,7 @@ verdict() {
     reason="undecided after ${seconds}s"
   else
     reason=$(grep -m1 -E "failed assertion|unreached cover|ERROR|DONE \(" "$out/$name-$task.log" \
-      | sed 's/^SBY [0-9:]* \[[^]]*\] //' | cut -c1-160)
+      | sed 's/^SBY *[0-9:]* \[[^]]*\] //' | cut -c1-160)
   fi
   echo "$task ${reason:-exit status $status}, log $out/$name-$task.log"
   return 1
