@@ -875,37 +875,42 @@ simulation the push is picked by ``$urandom``.
 ============ ============ ========================================================== ============== ======
 Proof        Unit         Properties                                                 Kind           Time
 ============ ============ ========================================================== ============== ======
-fifo3, fifo4 dj_fifo      two tracked entries pop in order and in place, count and   unbounded,     3 s
+fifo3, fifo4 dj_fifo      two tracked entries pop in order and in place, count and   unbounded,     4 s
                           flags equal the transfers, a tracked entry leaves within   k-induction
                           ``DEPTH`` cycles with pop ready
-jobq         dj_jobq      a descriptor pops as the job its rules bind at the push    unbounded,     66 s
+jobq         dj_jobq      a descriptor pops as the job its rules bind at the push    unbounded,     112 s
                           (bank, limit, mode, reject), the tracked completion entry  pdr
                           is the head at its place, bank acquire and reject at the
                           push, full and count flags of both queues
-out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     193 s
+out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     276 s
                           leaves only after its result, its hard-decision buffer     pdr
                           and bank are released once, at its last beat, a
                           completion entry is posted at that beat exactly when
                           requested, a freed buffer was admitted and has its result
-sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  bounded,       44 s
-                          one result per admitted buffer, the LLR buffer is freed    24 cycles
-                          with the frame's result and not before, an iteration of a
-                          slot ends within ``C + C' + 10`` cycles
-llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   bounded,       12 s
-                          in opening order with their job and buffer                 14 cycles
+sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
+                          one result per admitted buffer, the LLR buffer is freed    k-induction
+                          with the frame's result and not before, an iteration of a  of 24 cycles
+                          slot ends within ``C + C' + 10`` cycles, when both slots
+                          are ready the slot that issued the last pass waits
+llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
+                          in opening order with their job and buffer                 k-induction
 ============ ============ ========================================================== ============== ======
 
 The times are those of one ``make formal`` run on an 8-core machine that was
-also running other jobs (load average about 10). The whole target took 3 minutes
-16 seconds, set by the dj_out proof, and the cover runs took 2 to 10 seconds
-each.
+also running other jobs (load average about 17). The whole target took 4 minutes
+40 seconds, set by the dj_out proof, and the cover runs took 2 to 88 seconds
+each. An earlier run at a load average of about 20 failed, because the dj_out
+proof was undecided at the 600 s limit. Run alone right after that, the same
+proof passed in 243 s.
 
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
 bound job with bank 1 and the slot's default full mode, a two-beat job leaving
 after a later job finished first, a reject job with a completion entry, a slot
-held back by its partner close to the iteration bound, every LLR buffer held at
-once and a buffer allocated again after its free.
+held back by its partner close to the iteration bound, both slots ready after a
+pass of slot 1, every LLR buffer held at once, a buffer allocated again after
+its free, and the full LLR buffer pool (three loaded buffers with their records
+queued and a reject frame being dropped behind them).
 
 The proofs use their own configurations, declared in the wrappers
 ``dv/formal/dj_fv_<unit>_top.sv``.
@@ -922,17 +927,35 @@ llrin     2 partitions of 8 lanes, up to 8 block columns, 3 LLR buffers
 ========= ============================================================================
 
 The property modules also assert invariants that tie the tracking registers to
-the unit's own state (pointers, stored entries, list contents, result flags),
-which the unbounded proofs need and the testbench checks as well.
+the unit's own state (pointers, stored entries, list contents, result flags,
+buffer states, slot buffers, the reservation and the last pass), which the
+unbounded proofs need and the testbench checks as well. The dj_sched induction
+runs over 24 cycles, more than the longest iteration bound of its configuration
+(18 cycles with passes of four columns), so a slot that waits for a result no
+run would deliver breaks the bound inside the window. Over 16 cycles the
+induction fails on the iteration bound.
 
 The properties depend on a queue depth or buffer count only through positions
 and indices, which the solver picks freely, and on the code shape only through
-how long a job takes. The wrappers assume a reset in the first cycle. Where a
-unit reads the code table, the table is constant for the whole trace, because a
-bank bound to a job cannot be written, and for dj_out and dj_sched every bank
-passes commit validation. The other assumptions stand for port rules of the
-neighbouring units. In simulation they are assertions, so the neighbours are
-checked against them.
+how long a job takes. The wrappers assume a reset in the first cycle. The other
+assumptions stand for port rules of the neighbouring units. In simulation they
+are assertions, so the neighbours are checked against them.
+
+In the dj_sched and dj_llrin wrappers the code table is an input, held constant
+for the whole trace by the assumption ``table_constant`` because a bank bound to
+a job cannot be written, and for dj_sched every bank passes commit validation.
+The table is not declared ``anyconst``, because read_slang leaves such an array
+undriven. In earlier runs the table therefore changed in every cycle and the
+validity assumption of dj_sched was a constant x that constrained nothing.
+
+The dj_out wrapper still declares its table ``anyconst``, so in the dj_out proof
+the table changes in every cycle and ``banks_valid`` constrains nothing. The
+proof therefore holds for any table, which includes every valid constant one,
+but its covers may be reached with a table that a commit would refuse. With the
+table as an input whose banks are valid in every cycle, the dj_out proof was
+undecided after 600 s on a machine with a load average of about 20, where the
+unchanged proof had not finished after 8 minutes either, so the change waits for
+a run on a quieter machine.
 
 ===================== ======== ===============================================================
 Assumption            Proof    Rule
@@ -954,4 +977,25 @@ free_only_handed      llrin    dj_sched frees only an LLR buffer it was handed
 ``make formal`` runs ``dv/formal/run.sh``, at most four SymbiYosys runs at once
 (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
 per proof. A failed assertion, an unreached cover, an undecided proof or a run
-past ``FORMAL_TIMEOUT`` (600 s) fails the target.
+past ``FORMAL_TIMEOUT`` (600 s) fails the target. ``FORMAL_RTL`` names another
+RTL folder for the run, so that a planted fault can be checked on a copy.
+
+Planted fault
+~~~~~~~~~~~~~
+
+The alternation of the two slots is checked against a deliberate fault applied
+to a copy of the RTL only, never to ``rtl``. The fault lets slot 1 win whenever
+both slots are ready::
+
+    cp -r rtl build/fault-rtl
+    sed -i 's/(&ready_now) ? !last_slot_q : ready_now\[1\]/ready_now[1]/' \
+        build/fault-rtl/dj_sched.sv
+    FORMAL_RTL=build/fault-rtl dv/formal/run.sh build/formal-fault sched
+
+The run prints ``CHECK formal-sched FAIL``. The base case fails
+``sched_slots_alternate`` at step 20, the first step at which slot 1 has issued
+the last pass and both slots are ready (the cover ``sched_contest_after_1`` is
+reached at the same step), and the cover run passes. The previous proof, bounded
+at 24 cycles and without ``sched_slots_alternate``, passed on the same copy,
+because with the syndrome latency no iteration exceeds its bound when one slot
+always wins.

@@ -100,7 +100,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
-| proofs of ordering, ownership, loss and progress | pass | 6 of 6 (4 unbounded, 2 bounded at 24 and 14 cycles) | `make formal` |
+| proofs of ordering, ownership, loss and progress | pass | 6 of 6, all unbounded | `make formal` |
 | simulation speed, shipped build | four times 1,790 cycles/s | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
 | CI wall time on an 8-core machine | at most 30 minutes | 26 min 23 s on an otherwise idle machine, of which 16 min 16 s in lint and the builds (179 checks passed, none failed) | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | not measured since the coverage and formal stages joined (49 min 43 s before they did). The 8-core run used 126 minutes of processor time, so about 65 minutes are expected | `.ci/run` under `taskset` |
@@ -210,10 +210,6 @@ loaded machine, and only dj_regs passes.
   Verilator 5.052 never counts a branch arm that ends in `return`, so the two
   saturating returns of the requantization in dj_llrin and an early return in
   dj_enc_in stay counted as uncovered although they are reached.
-- The dj_sched proof of `make formal` is bounded at 24 cycles and the dj_llrin
-  proof at 14 cycles. A planted fault that lets one slot always win when both
-  are ready was not caught by the dj_sched proof, because with the syndrome
-  latency no iteration then exceeds its bound.
 - Mutant M36 (an encoder intake ready term) is waived, because it differs only
   for a column wider than the lane count, which a commit refuses. M02 is proved
   equivalent by `make mutants-equiv`.
