@@ -77,7 +77,9 @@ bind dj_out dj_fv_out #(
 
 bind dj_sched dj_fv_sched #(
     .HD_BUFS (CFG.hd_bufs),
-    .LLR_BUFS(CFG.llr_bufs)
+    .LLR_BUFS(CFG.llr_bufs),
+    .PARTS   (CFG.parts),
+    .MAX_NB  (CFG.max_nb)
 ) u_fv_sched (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -96,8 +98,16 @@ bind dj_sched dj_fv_sched #(
     .admit_slot    (admit_slot),
     .result_hit    (result_hit),
     .stop          (stop),
+    .ready         (ready_now),
+    .issue         (issue_o),
     .last_col      ({slot_q[1].last_col, slot_q[0].last_col}),
-    .active        (~slot_free)
+    .active        (~slot_free),
+    .hd_buf        ({slot_q[1].hd_buf, slot_q[0].hd_buf}),
+    .llr_buf       ({slot_q[1].llr_buf, slot_q[0].llr_buf}),
+    .hd_busy       (hd_busy_q),
+    .hd_next_valid (hd_next_valid_q),
+    .hd_next       (hd_next_q),
+    .last_slot     (last_slot_q)
 );
 
 bind dj_llrin dj_fv_llrin #(
@@ -113,5 +123,16 @@ bind dj_llrin dj_fv_llrin #(
     .frame_ready_i (frame_ready_i),
     .llr_free_i    (llr_free_i),
     .llr_free_buf_i(llr_free_buf_i),
-    .buf_pick      (buf_pick)
+    .buf_pick      (buf_pick),
+    .stage_a       (stage_a_q),
+    .stage_b       (stage_b_q),
+    .a_job         (a_job_q),
+    .b_job         (b_job_q),
+    .buf_state     ({<<2{buf_state_q}}),
+    .ctx_valid     (ctx_valid_q),
+    .ctx_job       (ctx_job_q),
+    .ctx_buf       (ctx_buf_q),
+    .record_count  (record_count),
+    .records       (u_records.entries_q),
+    .record_rd     (u_records.rd_ptr_q)
 );
