@@ -9,14 +9,14 @@ module dj_beat_pack
     input logic rst_ni,
     input logic test_en_i,
 
-    // stage b word
+    // stage b item, its word one cycle after it moves on
     input  logic               b_valid_i,
     output logic               b_ready_o,
-    input  logic [  LANES-1:0] b_word_i,
     input  logic [    Z_W-1:0] b_lo_i,
     input  logic [COUNT_W-1:0] b_count_i,
     input  logic               b_first_i,
     input  logic               b_last_i,
+    input  logic [  LANES-1:0] w_word_i,
 
     // output beat
     input  logic              zero_beat_i,
@@ -34,11 +34,13 @@ module dj_beat_pack
 
   // stage w, selected word
   logic               w_valid_q;
+  logic               w_fresh_q;
   logic [    Z_W-1:0] w_lo_q;
   logic [COUNT_W-1:0] w_count_q;
   logic               w_first_q;
   logic               w_last_q;
   logic [  LANES-1:0] w_word_q;
+  logic [  LANES-1:0] w_word;
   logic [  LANES-1:0] w_mask;
   logic [  LANES-1:0] w_bits;
   logic               w_advance;
@@ -48,30 +50,37 @@ module dj_beat_pack
 
   assign b_advance = b_valid_i && w_advance;
 
-  // the macro read time leaves no room for the lane shift, so the word is registered first
+  // The RAM word arrives in the first cycle of stage w and is held only until the next read
+  // lands, so a stalled word is kept here.
   dj_clkgate #(
       .BITS(LANES)
   ) u_word_gate (
       .clk_i    (clk_i),
-      .en_i     (b_advance),
+      .en_i     (w_fresh_q && !c_advance),
       .test_en_i(test_en_i),
       .clk_o    (w_word_clk)
   );
 
   always_ff @(posedge w_word_clk) begin
-    w_word_q <= b_word_i;
+    w_word_q <= w_word_i;
   end
+
+  assign w_word = w_fresh_q ? w_word_i : w_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
+      w_fresh_q <= 1'b0;
       w_lo_q    <= '0;
       w_count_q <= '0;
       w_first_q <= 1'b0;
       w_last_q  <= 1'b0;
-    end else if (w_advance) begin
-      w_valid_q <= b_valid_i;
-      if (b_valid_i) begin
+    end else begin
+      w_fresh_q <= b_advance;
+      if (w_advance) begin
+        w_valid_q <= b_valid_i;
+      end
+      if (b_advance) begin
         w_lo_q    <= b_lo_i;
         w_count_q <= b_count_i;
         w_first_q <= b_first_i;
@@ -87,7 +96,7 @@ module dj_beat_pack
   end
 
   // lanes below lo are skipped, lanes past the count are stale or beyond Z
-  assign w_bits = (w_word_q >> w_lo_q) & w_mask;
+  assign w_bits = (w_word >> w_lo_q) & w_mask;
   assign w_advance = !w_valid_q || c_advance;
   assign b_ready_o = w_advance;
 
@@ -248,6 +257,9 @@ module dj_beat_pack
   flush_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_q |-> !c_valid_q && !w_valid_q && !b_valid_i);
+
+  fresh_word_in_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fresh_q |-> w_valid_q);
 
   zero_beat_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) zero_beat_i |-> idle_o && !b_valid_i);

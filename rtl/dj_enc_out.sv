@@ -51,8 +51,7 @@ module dj_enc_out
   dj_ram_1r1w #(
       .DEPTH     (INFO_DEPTH),
       .WIDTH     (LANES),
-      .WRITE_MASK(1'b0),
-      .READ_LATENCY(1)
+      .WRITE_MASK(1'b0)
   ) u_info_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -219,25 +218,44 @@ module dj_enc_out
     end
   end
 
-  assign b_advance  = b_valid_q && b_ready;
+  assign b_advance = b_valid_q && b_ready;
 
-  // the fix register is handed back once the last parity column is registered
-  assign par_free_o = b_advance && b_last_q;
+  // the word lands one cycle after stage b, so its source is kept for stage w
+  logic            w_parity_q;
+  logic [MB_W-1:0] w_row_q;
+  logic            w_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_parity_q <= 1'b0;
+      w_row_q    <= '0;
+      w_last_q   <= 1'b0;
+    end else begin
+      w_last_q <= b_advance && b_last_q;
+      if (b_advance) begin
+        w_parity_q <= b_parity_q;
+        w_row_q    <= b_row_q;
+      end
+    end
+  end
+
+  // the fix register is handed back in the cycle that reads its last column
+  assign par_free_o = w_last_q;
 
   // parity column from the fix register
   logic [LANES-1:0] parity_word;
-  logic [LANES-1:0] b_word;
+  logic [LANES-1:0] w_word;
 
   always_comb begin
     parity_word = '0;
     for (int unsigned row = 0; row < MAX_MB; row++) begin
-      if (b_row_q == MB_W'(row)) begin
+      if (w_row_q == MB_W'(row)) begin
         parity_word = parity_i[row];
       end
     end
   end
 
-  assign b_word = b_parity_q ? parity_word : rd_data;
+  assign w_word = w_parity_q ? parity_word : rd_data;
 
   // alignment, gearbox and output beat
   logic                  beat_valid;
@@ -254,11 +272,11 @@ module dj_enc_out
       .rst_ni      (rst_ni),
       .b_valid_i   (b_valid_q),
       .b_ready_o   (b_ready),
-      .b_word_i    (b_word),
       .b_lo_i      (b_lo_q),
       .b_count_i   (b_count_q),
       .b_first_i   (b_first_q),
       .b_last_i    (b_last_q),
+      .w_word_i    (w_word),
       .zero_beat_i (1'b0),
       .beat_valid_o(beat_valid),
       .beat_data_o (beat_data),
@@ -304,7 +322,7 @@ module dj_enc_out
 
   parity_held_until_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_q && b_parity_q |-> state_q != ST_IDLE);
+      (b_valid_q && b_parity_q) || w_last_q |-> state_q != ST_IDLE);
 `endif
 
 endmodule

@@ -120,8 +120,7 @@ module dj_out
     dj_ram_1r1w #(
         .DEPTH     (HD_DEPTH),
         .WIDTH     (LANES),
-        .WRITE_MASK(1'b0),
-        .READ_LATENCY(1)
+        .WRITE_MASK(1'b0)
     ) u_hd_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -304,6 +303,7 @@ module dj_out
 
   // stage b, buffer word read
   logic [ PART_W-1:0] b_part_q;
+  logic [ PART_W-1:0] w_part_q;
   logic [    Z_W-1:0] b_lo_q;
   logic [COUNT_W-1:0] b_count_q;
   logic               b_first_q;
@@ -329,6 +329,15 @@ module dj_out
     end
   end
 
+  // the word lands one cycle after stage b, so its partition is kept for stage w
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_part_q <= '0;
+    end else if (b_valid_q && b_ready) begin
+      w_part_q <= b_part_q;
+    end
+  end
+
   // alignment, gearbox and output beat
   logic                  beat_valid;
   logic [OUT_DATA_W-1:0] beat_data;
@@ -344,11 +353,11 @@ module dj_out
       .rst_ni      (rst_ni),
       .b_valid_i   (b_valid_q),
       .b_ready_o   (b_ready),
-      .b_word_i    (rd_data[b_part_q]),
       .b_lo_i      (b_lo_q),
       .b_count_i   (b_count_q),
       .b_first_i   (b_first_q),
       .b_last_i    (b_last_q),
+      .w_word_i    (rd_data[w_part_q]),
       .zero_beat_i (start_reject),
       .beat_valid_o(beat_valid),
       .beat_data_o (beat_data),
