@@ -387,8 +387,7 @@ module dj_codetab
 
   dj_ram_1rw #(
       .DEPTH(GEN_DEPTH),
-      .WIDTH(GEN_W),
-      .READ_LATENCY(1)
+      .WIDTH(GEN_W)
   ) u_gen_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -422,8 +421,7 @@ module dj_codetab
 
   dj_ram_1rw #(
       .DEPTH(DENSE_DEPTH),
-      .WIDTH(DENSE_W),
-      .READ_LATENCY(1)
+      .WIDTH(DENSE_W)
   ) u_dense_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

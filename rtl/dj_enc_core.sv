@@ -119,12 +119,11 @@ module dj_enc_core
   assign gen_rd_bank_o = i_word_q.bank;
   assign gen_rd_row_o  = row_q;
 
-  // generator stage: the row arrives from the RAM
-  logic                            g_first_q;
-  logic                            g_last_q;
-  dj_enc_word_t                    g_word_q;
-  logic         [ENGINE_GEN_W-1:0] gen_mask;
-  logic                            g_word_clk;
+  // generator stage: the row is in the RAM
+  logic         g_first_q;
+  logic         g_last_q;
+  dj_enc_word_t g_word_q;
+  logic         g_word_clk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,22 +150,14 @@ module dj_enc_core
     g_word_q <= i_word_q;
   end
 
-  always_comb begin
-    for (int unsigned col = 0; col < MAX_KB; col++) begin
-      for (int unsigned row = 0; row < MAX_MB; row++) begin
-        gen_mask[col*MAX_MB+row] = (NB_W'(col) < g_word_q.kb) && (MB_W'(row) < g_word_q.mb);
-      end
-    end
-  end
-
   // engine stage: generator row and rotated columns meet the accumulators
-  logic [ENGINE_GEN_W-1:0] e_gen_q;
+  logic [ENGINE_GEN_W-1:0] gen_mask;
+  logic [ENGINE_GEN_W-1:0] e_gen;
   logic                    e_first_q;
   logic                    e_last_q;
   logic [         Z_W-1:0] e_z_q;
   logic [        NB_W-1:0] e_kb_q;
   logic [        MB_W-1:0] e_mb_q;
-  logic                    e_gen_clk;
   logic                    load;
 
   assign load = g_valid_q && g_first_q;
@@ -191,18 +182,17 @@ module dj_enc_core
     end
   end
 
-  dj_clkgate #(
-      .BITS(ENGINE_GEN_W)
-  ) u_e_gen_gate (
-      .clk_i    (clk_i),
-      .en_i     (g_valid_q),
-      .test_en_i(test_en_i),
-      .clk_o    (e_gen_clk)
-  );
-
-  always_ff @(posedge e_gen_clk) begin
-    e_gen_q <= gen_rd_data_i[ENGINE_GEN_W-1:0] & gen_mask;
+  always_comb begin
+    for (int unsigned col = 0; col < MAX_KB; col++) begin
+      for (int unsigned row = 0; row < MAX_MB; row++) begin
+        gen_mask[col*MAX_MB+row] = (NB_W'(col) < e_kb_q) && (MB_W'(row) < e_mb_q);
+      end
+    end
   end
+
+  // The row read in stage I leaves the RAM's output register in stage E, which is the only
+  // register in front of the sums.
+  assign e_gen = gen_rd_data_i[ENGINE_GEN_W-1:0] & gen_mask;
 
   // rotation by one lane within Z
   logic [LANES-1:0] lane_live;
@@ -252,7 +242,7 @@ module dj_enc_core
 
   for (genvar col = 0; col < MAX_KB; col++) begin : g_by_col
     for (genvar row = 0; row < MAX_MB; row++) begin : g_row
-      assign gen_by_row[row][col] = e_gen_q[col*MAX_MB+row];
+      assign gen_by_row[row][col] = e_gen[col*MAX_MB+row];
     end
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign engine_by_lane[lane][col] = engine_q[col][lane];
@@ -346,6 +336,7 @@ module dj_enc_core
   logic         [   MAX_MB-1:0][LANES-1:0] fix_q;
   dj_enc_word_t                            fix_word_q;
   logic         [ NFIX_MAX-1:0]            pending_q;
+  logic                                    dense_read_q;
   logic                                    dense_valid_q;
   logic                                    taken_q;
   logic         [ROW_SEL_W-1:0]            next_row;
@@ -369,11 +360,13 @@ module dj_enc_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q     <= '0;
+      dense_read_q  <= 1'b0;
       dense_valid_q <= 1'b0;
       fix_busy_q    <= 1'b0;
       taken_q       <= 1'b0;
     end else begin
-      dense_valid_q <= dense_rd_en_o;
+      dense_read_q  <= dense_rd_en_o;
+      dense_valid_q <= dense_read_q;
       if (acc_move) begin
         pending_q  <= differ;
         fix_busy_q <= 1'b1;
@@ -420,10 +413,11 @@ module dj_enc_core
     fix_word_q <= acc_word_q;
   end
 
-  assign par_valid_o = fix_busy_q && !taken_q && (pending_q == '0) && !dense_valid_q;
-  assign par_word_o  = fix_word_q;
-  assign parity_o    = fix_q;
-  assign busy_o      = run_q || (pending_q != '0);
+  assign par_valid_o = fix_busy_q && !taken_q && (pending_q == '0) && !dense_read_q
+      && !dense_valid_q;
+  assign par_word_o = fix_word_q;
+  assign parity_o = fix_q;
+  assign busy_o = run_q || (pending_q != '0);
 
 `ifndef SYNTHESIS
   initial begin
