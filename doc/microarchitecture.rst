@@ -189,16 +189,21 @@ block columns, where both walks run over every column.
 Output packing
 --------------
 
-dj_out and dj_enc_out each walk their block columns and read one word per step
-into a stage B register. Both hand that word to dj_beat_pack, which packs the
-kept lanes of consecutive words into 128-bit beats. Each word comes with its
-lowest kept lane, its number of kept lanes and flags for the first and last word
-of a frame or codeword.
+dj_out and dj_enc_out each walk their block columns and issue one RAM read per
+step, which enters a stage B register. Both hand their words to dj_beat_pack,
+which packs the kept lanes of consecutive words into 128-bit beats. Each word
+comes with its lowest kept lane, its number of kept lanes and flags for the first
+and last word of a frame or codeword. These travel with stage B, but the word
+itself leaves the RAM wrapper's output register one cycle later, in the first
+cycle of stage W, and is held there only until the next read lands. The walk
+issues a read only while stage B is empty or moving on, so no read lands before
+stage W has taken the word before it.
 
 ===== ================================================================================
 Stage Work
 ===== ================================================================================
-W     the word is registered, because the RAM read leaves no time for the lane shift
+W     the word arrives from the RAM in the first cycle and is registered if stage C is
+      still full, because the next read can land in the following cycle
 C     the word is shifted down by its lowest kept lane, masked to its count and registered
 G     the bits are placed above those held in the accumulator (at most 127), and a beat
       is loaded into the output register once 128 bits are gathered or the last word
@@ -216,9 +221,10 @@ ties it low.
 ================================= ========= ============================================================
 Port                              Direction Meaning
 ================================= ========= ============================================================
-``b_valid_i``, ``b_ready_o``      in, out   handshake of the stage B word
-``b_word_i``                      in        the stage B word in lane order
-``b_lo_i``, ``b_count_i``         in        lowest kept lane and number of kept lanes
+``b_valid_i``, ``b_ready_o``      in, out   handshake of the stage B item
+``w_word_i``                      in        the word of the item that entered stage W in the previous
+                                            cycle, in lane order
+``b_lo_i``, ``b_count_i``         in        lowest kept lane and number of kept lanes of the B item
 ``b_first_i``, ``b_last_i``       in        first and last word of a frame or codeword
 ``zero_beat_i``                   in        loads an all-zero beat with TLAST set
 ``beat_valid_o``, ``beat_data_o`` out       TVALID and TDATA of the stream
@@ -275,25 +281,31 @@ Stage Work
 ===== ==============================================================================
 I     generator row ``t`` is read (``gen_rd_*``); row 0 of a codeword can follow row
       ``Z - 1`` of the previous one in the next cycle
-G     the row arrives and is masked to ``j < Kb`` and ``m < Mb``; on row 0 every engine
-      ``j < Kb`` loads from staging
-E     each accumulator adds the XOR over engines of generator bit and engine column;
-      engines rotate by one lane
+G     the macro reads the row into the RAM wrapper's output register; on row 0 every
+      engine ``j < Kb`` loads from staging
+E     the row is masked to ``j < Kb`` and ``m < Mb``; each accumulator adds the XOR over
+      engines of generator bit and engine column; engines rotate by one lane
 ===== ==============================================================================
 
-The generator RAM is read without a hold register in front of the engines, so
-stage G only masks and registers the row. Every sum is a balanced XOR tree over
-the 71 engines. On row 0 the accumulators load the sum instead of adding to it,
-and in that cycle the previous codeword's accumulators move to the fix register.
+The generator RAM (1,280 words, two rows of 1,024-word macros) takes up to
+7.4 ns from clock to data at the slow corner, so stage G is given entirely to the
+macro, which ends at the wrapper's output flops. Stage E starts from those flops
+and holds the wrapper's row select, the mask and the sums, and dj_enc_core has
+no register of its own for the row. The RAM is read in every cycle of a
+codeword, so in stage E of row ``t`` its output holds row ``t``. Every sum is a
+balanced XOR tree over the 71 engines. On row 0 the accumulators load the sum
+instead of adding to it, and in that cycle the previous codeword's accumulators
+move to the fix register.
 
 Throughput
 ~~~~~~~~~~
 
-With the input always valid and the output always ready, a codeword takes
-``Z`` cycles in the engines, about ``Kb + 2`` cycles in the intake and
-``Kb + Mb + 5`` cycles in the output, plus up to ``|F| + 2`` cycles of dense
-rows. The output holds the fix register until its last parity column, so a code
-whose output walk is longer than ``Z`` runs at the output's rate.
+With the input always valid and the output always ready, a codeword takes ``Z``
+cycles in the engines, about ``Kb + 2`` cycles in the intake and ``Kb + Mb + 5``
+cycles in the output, plus up to ``|F| + 3`` cycles of dense rows, which are
+read one per cycle and added two cycles after their read. The output holds the
+fix register until its last parity column, so a code whose output walk is longer
+than ``Z`` runs at the output's rate.
 
 ====================================== ===================== ==========
 Code                                   Bound by              Target
@@ -310,7 +322,9 @@ first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM is
 waiting, and the encoder then starts no new codeword. ``enc_busy_i`` is high
 while generator rows of a codeword are being read and while dense rows are still
 to be read, so the write goes in at the gap between two codewords, and its
-response follows. The wait is at most ``Z + 12`` cycles.
+response follows. A read that is still in flight when ``enc_busy_i`` falls is not
+disturbed, because the RAM wrapper takes the macro output at the edge of the
+write and holds it until the next read. The wait is at most ``Z + 12`` cycles.
 
 Storage
 ~~~~~~~
@@ -323,7 +337,6 @@ Group                        Size                       Enabled
 input bit store              208 flops                  beat taken or column cut
 staging                      71 x 80 flops, a gate each column write
 engines                      71 x 80 flops, a gate each load, and rotate on rows 0 to Z - 2
-generator row                426 flops                  every row
 accumulators                 6 x 80 flops, a gate each  every row, block rows below Mb
 fix register                 480 flops                  move and each dense row
 codeword records             five records               once per codeword
