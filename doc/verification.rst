@@ -564,10 +564,11 @@ M36   dj_enc_in    enc_length      WAIVED           a committed code has Z at mo
                                                     ready compare agree
 ===== ============ =============== ================ ===============================================
 
-Rows M12, M16, M31 and M32 left the table because their lines are gone: the
+Rows M12, M16, M31, M32 and M33 left the table because their lines are gone: the
 code table's commit check was given a register stage of its own, the intake's
-frame register became a queue, and the encoder intake's ready logic was
-registered. M35 and M36 were drawn afterwards for dj_enc_in and run on their
+frame register became a queue, the encoder intake's ready logic was
+registered, and the encoder's generator register moved into the RAM wrapper
+when every macro output was given a flop of its own. M35 and M36 were drawn afterwards for dj_enc_in and run on their
 own: M35 was killed by ``enc_length``, and M36 survived. An eqy proof of M36
 failed only because it leaves the column width free, and its counterexample
 needs a width of 200 bits, which no accepted code has, so the row is waived.
