@@ -2,7 +2,6 @@ module dj_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
     parameter bit WRITE_MASK = 1'b1,
-    parameter int unsigned READ_LATENCY = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -32,9 +31,7 @@ module dj_ram_1r1w #(
 `endif
 
   // a read is registered once more after the array, so that a macro output meets only a flop
-  /* verilator lint_off UNUSEDSIGNAL */
   logic read_pending_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,13 +79,9 @@ module dj_ram_1r1w #(
       end
     end
 
-    if (READ_LATENCY == 1) begin : g_direct
-      assign rdata_o = read_q;
-    end else begin : g_output
-      always_ff @(posedge clk_i) begin
-        if (read_pending_q) begin
-          rdata_o <= read_q;
-        end
+    always_ff @(posedge clk_i) begin
+      if (read_pending_q) begin
+        rdata_o <= read_q;
       end
     end
   end else begin : g_macros
@@ -100,6 +93,8 @@ module dj_ram_1r1w #(
     logic [        ROWS-1:0] write_row;
     logic [COLS*MACRO_W-1:0] rdata      [ROWS];
     logic [       ROW_W-1:0] read_row_q;
+    logic [       WIDTH-1:0] rdata_q    [ROWS];
+    logic [       ROW_W-1:0] out_row_q;
 
     assign wdata = (COLS * MACRO_W)'(wdata_i);
     assign wmask = (COLS * MACRO_W)'(wmask_i);
@@ -129,31 +124,24 @@ module dj_ram_1r1w #(
       assign read_row_q = '0;
     end
 
-    if (READ_LATENCY == 1) begin : g_direct
-      assign rdata_o = rdata[read_row_q][WIDTH-1:0];
-    end else begin : g_output
-      logic [WIDTH-1:0] rdata_q    [ROWS];
-      logic [ROW_W-1:0] out_row_q;
-
-      // macro output flops, one set per macro row, and the row select behind them
-      for (genvar row = 0; row < ROWS; row++) begin : g_capture
-        always_ff @(posedge clk_i) begin
-          if (read_pending_q && (read_row_q == ROW_W'(row))) begin
-            rdata_q[row] <= rdata[row][WIDTH-1:0];
-          end
+    // macro output flops, one set per macro row, and the row select behind them
+    for (genvar row = 0; row < ROWS; row++) begin : g_capture
+      always_ff @(posedge clk_i) begin
+        if (read_pending_q && (read_row_q == ROW_W'(row))) begin
+          rdata_q[row] <= rdata[row][WIDTH-1:0];
         end
       end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          out_row_q <= '0;
-        end else if (read_pending_q) begin
-          out_row_q <= read_row_q;
-        end
-      end
-
-      assign rdata_o = rdata_q[out_row_q];
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_row_q <= '0;
+      end else if (read_pending_q) begin
+        out_row_q <= read_row_q;
+      end
+    end
+
+    assign rdata_o = rdata_q[out_row_q];
 
     // Port A writes and port B reads, so the read data of port A is left open.
     /* verilator lint_off PINCONNECTEMPTY */
@@ -304,8 +292,6 @@ module dj_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  initial assert (READ_LATENCY == 1 || READ_LATENCY == 2);
-
   read_in_range :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < DEPTH);
 

@@ -1,7 +1,6 @@
 module dj_ram_1rw #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned READ_LATENCY = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -31,9 +30,7 @@ module dj_ram_1rw #(
 
   // a read is registered once more after the array, so that a macro output meets only a flop
   logic read;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic read_pending_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read = en_i && !we_i;
 
@@ -83,13 +80,9 @@ module dj_ram_1rw #(
       end
     end
 
-    if (READ_LATENCY == 1) begin : g_direct
-      assign rdata_o = read_q;
-    end else begin : g_output
-      always_ff @(posedge clk_i) begin
-        if (read_pending_q) begin
-          rdata_o <= read_q;
-        end
+    always_ff @(posedge clk_i) begin
+      if (read_pending_q) begin
+        rdata_o <= read_q;
       end
     end
   end else begin : g_macros
@@ -99,6 +92,8 @@ module dj_ram_1rw #(
     logic [        ROWS-1:0] row_hit;
     logic [COLS*MACRO_W-1:0] rdata      [ROWS];
     logic [       ROW_W-1:0] read_row_q;
+    logic [       WIDTH-1:0] rdata_q    [ROWS];
+    logic [       ROW_W-1:0] out_row_q;
 
     assign wdata = (COLS * MACRO_W)'(wdata_i);
     assign wmask = (COLS * MACRO_W)'(wmask_i);
@@ -124,31 +119,24 @@ module dj_ram_1rw #(
       assign read_row_q = '0;
     end
 
-    if (READ_LATENCY == 1) begin : g_direct
-      assign rdata_o = rdata[read_row_q][WIDTH-1:0];
-    end else begin : g_output
-      logic [WIDTH-1:0] rdata_q    [ROWS];
-      logic [ROW_W-1:0] out_row_q;
-
-      // macro output flops, one set per macro row, and the row select behind them
-      for (genvar row = 0; row < ROWS; row++) begin : g_capture
-        always_ff @(posedge clk_i) begin
-          if (read_pending_q && (read_row_q == ROW_W'(row))) begin
-            rdata_q[row] <= rdata[row][WIDTH-1:0];
-          end
+    // macro output flops, one set per macro row, and the row select behind them
+    for (genvar row = 0; row < ROWS; row++) begin : g_capture
+      always_ff @(posedge clk_i) begin
+        if (read_pending_q && (read_row_q == ROW_W'(row))) begin
+          rdata_q[row] <= rdata[row][WIDTH-1:0];
         end
       end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          out_row_q <= '0;
-        end else if (read_pending_q) begin
-          out_row_q <= read_row_q;
-        end
-      end
-
-      assign rdata_o = rdata_q[out_row_q];
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_row_q <= '0;
+      end else if (read_pending_q) begin
+        out_row_q <= read_row_q;
+      end
+    end
+
+    assign rdata_o = rdata_q[out_row_q];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -244,8 +232,6 @@ module dj_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
-  initial assert (READ_LATENCY == 1 || READ_LATENCY == 2);
-
   access_in_range :
   assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < DEPTH);
 `endif

@@ -37,7 +37,6 @@ macros=(
   RM_IHPSG13_1P_256x64_c2_bm_bist
   RM_IHPSG13_1P_512x64_c2_bm_bist
   RM_IHPSG13_1P_1024x64_c2_bm_bist
-  RM_IHPSG13_1P_2048x64_c2_bm_bist
 )
 macro_libs=()
 macro_libs_fast=()
