@@ -85,6 +85,9 @@ class Params:
         self.n_short = int(words[2]) & 0x1FFF
         self.q = (int(words[2]) >> 16) & 0x7F
         self.nfix = int(words[3]) & 0xF
+        self.d_split = int(words[4]) & 0x1F
+        self.d_full = (int(words[4]) >> 8) & 0x1F
+        self.approx_default = (int(words[4]) >> 16) & 1
         self.fpos = [((int(words[8 + f]) >> 8) & 0x7, int(words[8 + f]) & 0x7F) for f in range(NFIX_MAX)]
 
     def valid(self, lanes, parts):
@@ -119,6 +122,8 @@ class Code:
         self.n = p.nb * p.z
         self.k_split, self.k_full = p.k_split, p.k_full
         self.full_default = bool(p.full_default)
+        self.d_split, self.d_full = p.d_split, p.d_full
+        self.approx_default = bool(p.approx_default)
         self.llr_shift = p.llr_shift
         self.n_short, self.q = p.n_short, p.q
         self.fpos = list(p.fpos[: p.nfix])
@@ -248,11 +253,41 @@ def _minima(mag, position, big, fixed):
     return min1, min2, idx
 
 
-def decode(code, lam, parts, msg_w, k, full, limit, early, fixed=True):
+def _approx_minima(magr, parts, cslots, top, d, full):
+    """Row state of the approximate check node: min1 and idx tracked, min2 formed from min1.
+
+    magr is (..., cpad) in partition-major order. Returns min1, min2 and idx in the layout the
+    exact path uses: per partition (slot index) in split mode, per row (layout position) in full mode.
+    """
+    split = magr.reshape(magr.shape[:-1] + (parts, cslots)).astype(np.int32)
+    key = split * 128 + np.arange(cslots)
+    first = key.min(-1)
+    pmin1 = first >> 7
+    pidx = first & 127
+    offered = np.minimum(pmin1 + d, top)
+    if not full:
+        return pmin1.astype(magr.dtype), offered.astype(magr.dtype), pidx
+
+    # merge: the owner is the partition holding the first edge of the smallest magnitude in
+    # block column order, and every other partition offers its own min1
+    column = pidx * parts + np.arange(parts)
+    owner = (pmin1 * 128 + column).argmin(-1)
+    gmin1 = np.take_along_axis(pmin1, owner[..., None], -1)[..., 0]
+    others = np.where(np.arange(parts) == owner[..., None], top + 1, pmin1).min(-1)
+    own = np.take_along_axis(offered, owner[..., None], -1)[..., 0]
+    gmin2 = np.minimum(others, own)
+    idx = owner * cslots + np.take_along_axis(pidx, owner[..., None], -1)[..., 0]
+    return gmin1.astype(magr.dtype), gmin2.astype(magr.dtype), idx
+
+
+def decode(code, lam, parts, msg_w, k, full, limit, early, fixed=True, approx=False, offset=0):
     """Split-Row (or full) normalized min-sum, flooding, one or many frames.
 
     lam is (frames, n). Returns hard decisions (frames, n), iterations and syndrome pass.
+    With approx the second minimum is min(min1 + offset, M), in fixed point only.
     """
+    if approx and not fixed:
+        raise ValueError("the approximate check node is defined in fixed point only")
     lam = np.atleast_2d(lam)
     frames, n = lam.shape
     z, mb = code.z, code.mb
@@ -278,7 +313,7 @@ def decode(code, lam, parts, msg_w, k, full, limit, early, fixed=True):
     active = np.arange(frames)
     real = lay["real"]
     slot_grid = lay["slot"]
-    # tie order of the full-mode minimum is free, because a tie makes min1 equal min2
+    # tie order of the exact full-mode minimum is free, because a tie makes min1 equal min2
     col_grid = np.arange(cpad)
 
     min1 = min2 = idx = tot = sign_row = None
@@ -324,7 +359,9 @@ def decode(code, lam, parts, msg_w, k, full, limit, early, fixed=True):
         parity = np.take(hext, lay["gather"].ravel(), axis=1).reshape(count, mb * z, cpad).sum(-1, dtype=np.int32) & 1
         ok = ~parity.any(1)
 
-        if full:
+        if approx:
+            min1, min2, idx = _approx_minima(magr, parts, cslots, top, offset, full)
+        elif full:
             min1, min2, idx = _minima(magr, col_grid, big, fixed)
         else:
             split = magr.reshape(count, mb, z, parts, cslots)
@@ -354,7 +391,7 @@ class Bank:
 
 
 class Job:
-    def __init__(self, tag, reject, bank=None, limit=0, full=False, early=False, cpl=False):
+    def __init__(self, tag, reject, bank=None, limit=0, full=False, early=False, cpl=False, approx=False):
         self.tag = tag
         self.reject = reject
         self.bank = bank
@@ -362,6 +399,7 @@ class Job:
         self.full = full
         self.early = early
         self.cpl = cpl
+        self.approx = approx
 
 
 def cpl_word(iters=0, passed=False, reject=False, short=False, long=False, tag=0, flips=0):
@@ -442,14 +480,16 @@ class Block:
         mode = (desc >> 8) & 0x3
         early = bool((desc >> 10) & 1)
         cpl = bool((desc >> 11) & 1)
+        check = (desc >> 12) & 0x3
         tag = (desc >> 16) & 0xFFFF
         bank = self.active_bank(slot)
-        if not bank.valid or mode == 3:
+        if not bank.valid or mode == 3 or check == 3:
             job = Job(tag, True, cpl=cpl)
         else:
             bank.refs += 1
             full = mode == 2 or (mode == 0 and bank.code.full_default)
-            job = Job(tag, False, bank, limit or self.iter_limit, full, early, cpl)
+            approx = check == 2 or (check == 0 and bank.code.approx_default)
+            job = Job(tag, False, bank, limit or self.iter_limit, full, early, cpl, approx)
         self.queue.append(job)
         return job.reject
 
@@ -475,7 +515,9 @@ class Block:
         code = job.bank.code
         lam, short, long = self.frame_lambda(code, llrs)
         k = code.k_full if job.full else code.k_split
-        hd, iters, passed = decode(code, lam[None, :], self.parts, self.msg_w, k, job.full, job.limit, job.early)
+        offset = code.d_full if job.full else code.d_split
+        hd, iters, passed = decode(code, lam[None, :], self.parts, self.msg_w, k, job.full, job.limit, job.early,
+                                   approx=job.approx, offset=offset)
         hd = hd[0]
         flips = int(np.count_nonzero(hd != (lam < 0)))
         user = cpl_word(int(iters[0]), bool(passed[0]), False, short, long, job.tag, flips)
@@ -541,8 +583,10 @@ def image_words(case, overrides=None):
          | ((fields["llr_shift"] & 0x7) << 12)),
         (PARAM, 2, (fields["n_short"] & 0x1FFF) | ((fields["q"] & 0x7F) << 16)),
         (PARAM, 3, nfix & 0xF),
+        (PARAM, 4, (fields.get("d_split", 0) & 0x1F) | ((fields.get("d_full", 0) & 0x1F) << 8)
+         | ((fields.get("approx", 0) & 1) << 16)),
     ]
-    writes += [(PARAM, index, 0) for index in range(4, 8)]
+    writes += [(PARAM, index, 0) for index in range(5, 8)]
     for f in range(min(nfix, NFIX_MAX)):
         col, lane = fpos[f] if f < len(fpos) else (0, 0)
         writes.append((PARAM, 8 + f, (lane & 0x7F) | ((col & 0x7) << 8)))

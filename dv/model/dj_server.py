@@ -7,7 +7,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import dj_model  # noqa: E402
 
-OVERRIDES = ("k_split", "k_full", "mode", "llr_shift", "n_short", "q", "z", "nb", "mb", "nfix")
+OVERRIDES = ("k_split", "k_full", "mode", "llr_shift", "n_short", "q", "z", "nb", "mb", "nfix", "d_split", "d_full",
+             "approx")
 
 
 class Server:

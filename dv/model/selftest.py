@@ -11,7 +11,34 @@ import dj_model  # noqa: E402
 CASES = os.path.join(HERE, "..", "tests", "cases")
 
 
-def reference_decode(code, lam, parts, msg_w, k, full, limit, early):
+def reference_row_state(mags, parts, top, approx, offset):
+    """Row state of one check row from its magnitudes in block column order.
+
+    Returns per partition (min1, min2, column slot of min1) and the row's (min1, min2, block
+    column of min1). The approximate check node forms each min2 as min(min1 + offset, M), and in
+    full mode the row's min2 is the second smallest partition min1 or the row's min1 plus the offset.
+    """
+    parts_state = []
+    for p in range(parts):
+        mine = [(j // parts, m) for j, m in enumerate(mags) if j % parts == p]
+        pmin1 = min(m for _, m in mine)
+        pidx = next(c for c, m in mine if m == pmin1)
+        if approx:
+            pmin2 = min(pmin1 + offset, top)
+        else:
+            pmin2 = min(m for c, m in mine if c != pidx)
+        parts_state.append((pmin1, pmin2, pidx))
+    gmin1 = min(mags)
+    gidx = next(j for j, m in enumerate(mags) if m == gmin1)
+    if approx:
+        second = sorted(pmin1 for pmin1, _, _ in parts_state)[1] if parts > 1 else top
+        gmin2 = min(second, gmin1 + offset, top)
+    else:
+        gmin2 = min(m for j, m in enumerate(mags) if j != gidx)
+    return parts_state, (gmin1, gmin2, gidx)
+
+
+def reference_decode(code, lam, parts, msg_w, k, full, limit, early, approx=False, offset=0):
     """Edge-by-edge decoder written straight from the decoding rules, for cross-checking."""
     z, nb, mb = code.z, code.nb, code.mb
     top = dj_model.msg_max(msg_w)
@@ -60,21 +87,16 @@ def reference_decode(code, lam, parts, msg_w, k, full, limit, early):
 
         state = []
         for row, edges in enumerate(rows):
+            mags = [abs(beta[(row, j)]) for j, _ in edges]
+            minima, global_state = reference_row_state(mags, parts, top, approx, offset)
             parts_state = []
-            for p in range(parts):
-                mine = [(j // parts, abs(beta[(row, j)]), beta[(row, j)] < 0) for j, _ in edges if j % parts == p]
-                pmin1 = min(m for _, m, _ in mine)
-                pidx = next(c for c, m, _ in mine if m == pmin1)
-                pmin2 = min(m for c, m, _ in mine if c != pidx)
+            for p, (pmin1, pmin2, pidx) in enumerate(minima):
                 psign = 0
-                for _, _, s in mine:
-                    psign ^= int(s)
+                for j, _ in edges:
+                    if j % parts == p:
+                        psign ^= int(beta[(row, j)] < 0)
                 parts_state.append((pmin1, pmin2, pidx, psign))
-            mags = [(j, abs(beta[(row, j)])) for j, _ in edges]
-            gmin1 = min(m for _, m in mags)
-            gidx = next(j for j, m in mags if m == gmin1)
-            gmin2 = min(m for j, m in mags if j != gidx)
-            state.append((parts_state, (gmin1, gmin2, gidx)))
+            state.append((parts_state, global_state))
 
         ok = all(sum(hd[bit] for _, bit in edges) % 2 == 0 for edges in rows)
         if (early and ok) or it == limit:
@@ -144,6 +166,140 @@ def test_decoder(name, overrides, noise, parts_list=(2, 4), widths=(4, 5, 6)):
                             check(passed[f] == code.syndrome_ok(hd[f]), "pass is not H·c = 0: " + tag)
                             runs += 1
     return runs
+
+
+def test_approx_rows():
+    rng = np.random.default_rng(17)
+    rows = []
+    # ties of the two smallest inside one partition, then across partitions, then a lone minimum
+    rows.append((4, [5, 9, 2, 7, 6, 9, 2, 8, 7, 9, 9, 9]))
+    rows.append((4, [3, 6, 6, 6, 7, 3, 6, 6, 6, 7, 9, 9]))
+    rows.append((4, [4, 4, 4, 4, 4, 4, 4, 4]))
+    rows.append((2, [1, 3, 5, 1, 2, 3, 1, 0, 9, 0]))
+    rows.append((2, [6, 2, 7, 5, 9, 9, 2, 8]))
+    for _ in range(300):
+        parts = int(rng.choice([2, 4]))
+        rows.append((parts, [int(v) for v in rng.integers(0, 4, int(rng.integers(2 * parts, 7 * parts)))]))
+    for msg_w in (4, 5, 6):
+        top = dj_model.msg_max(msg_w)
+        for offset in (0, 1, 3, top - 1, top, top + 5, 31):
+            for parts, mags in rows:
+                mags = [min(m, top) for m in mags]
+                cslots = -(-len(mags) // parts)
+                layout = np.full(parts * cslots, top + 1, np.int16)
+                for j, m in enumerate(mags):
+                    layout[(j % parts) * cslots + j // parts] = m
+                minima, (gmin1, gmin2, gidx) = reference_row_state(mags, parts, top, True, offset)
+                tag = "W=%d d=%d P=%d row %s" % (msg_w, offset, parts, mags)
+                min1, min2, idx = dj_model._approx_minima(layout[None, :], parts, cslots, top, offset, False)
+                check([(int(a), int(b), int(c)) for a, b, c in zip(min1[0], min2[0], idx[0])] == minima,
+                      "split row state: " + tag)
+                min1, min2, idx = dj_model._approx_minima(layout[None, :], parts, cslots, top, offset, True)
+                column = (int(idx[0]) % cslots) * parts + int(idx[0]) // cslots
+                check((int(min1[0]), int(min2[0]), column) == (gmin1, gmin2, gidx), "full row state: " + tag)
+
+    # a tie inside one partition is visible: only the first edge gets min2
+    minima, _ = reference_row_state([2, 5, 6, 8, 2, 9, 9, 9], 4, 15, True, 3)
+    check(minima[0] == (2, 5, 0), "tie inside a partition names the first column slot")
+    _, state = reference_row_state([4, 3, 6, 8, 9, 9, 3, 9], 4, 15, True, 5)
+    check(state == (3, 3, 1), "tie across partitions leaves the row's min2 equal to min1")
+    _, state = reference_row_state([4, 3, 6, 8, 9, 9, 9, 9], 4, 15, True, 5)
+    check(state == (3, 4, 1), "row min2 from the second partition min1")
+    _, state = reference_row_state([9, 3, 9, 9, 9, 9, 9, 9], 4, 15, True, 40)
+    check(state == (3, 9, 1), "row min2 from min1 plus d and the other partitions")
+    minima, state = reference_row_state([12, 14, 13, 14, 13, 14, 14, 14], 2, 15, True, 40)
+    check(minima[0] == (12, 15, 0) and state == (12, 14, 0), "offset above M clamped")
+
+
+def approx_frames(code, words, rng):
+    """LLRs of small magnitude, so that both minima tie in many row parts."""
+    frames = []
+    for low in (1, 1, 2, 3):
+        sign = 1 - 2 * words.astype(np.int32)
+        flip = rng.random(words.shape) < 0.06
+        lam = np.where(flip, -sign, sign) * rng.integers(low, low + 2, words.shape)
+        frames.append(lam)
+    lam = np.stack(frames)
+    lam[:, code.punct] = 0
+    return lam
+
+
+def test_decoder_approx(name, overrides, parts_list=(2, 4), widths=(4, 5, 6)):
+    case = dj_model.load_case(CASES, name)
+    code = dj_model.code_from_case(case, overrides, parts=1)
+    rng = np.random.default_rng(19)
+    info = rng.integers(0, 2, code.kout, dtype=np.uint8)
+    lam = approx_frames(code, code.encode(info), rng)
+    runs = 0
+    for parts in parts_list:
+        if code.nb < 2 * parts:
+            continue
+        for msg_w in widths:
+            top = dj_model.msg_max(msg_w)
+            frames = np.clip(lam * (top // 7 + 1), -top, top)
+            for full in (False, True):
+                for offset in (0, 2, top, top + 9):
+                    k = 5 if full else 2
+                    hd, iters, passed = dj_model.decode(code, frames, parts, msg_w, k, full, 5, False, approx=True,
+                                                        offset=offset)
+                    for f in range(len(frames)):
+                        rhd, rit, rok = reference_decode(code, frames[f], parts, msg_w, k, full, 5, False, True, offset)
+                        tag = "approximate %s P=%d W=%d full=%d d=%d frame %d" % (name, parts, msg_w, full, offset, f)
+                        check(np.array_equal(hd[f], rhd), "hard decisions differ: " + tag)
+                        check(iters[f] == rit and passed[f] == rok, "iterations or pass differ: " + tag)
+                        runs += 1
+    return runs
+
+
+def test_block_approx():
+    case = dj_model.load_case(CASES, "s8")
+    block = dj_model.Block(80, 2, 5)
+    for region, index, data in dj_model.image_words(case, {"d_split": 1, "d_full": 50, "approx": 1}):
+        check(block.tab_write(1, region, index, data), "image write with offsets")
+    check(block.commit(1), "commit with d above M")
+    code = block.code_of(1)
+    # 50 is kept as its low five bits, 18, which is above M
+    offsets = {False: 1, True: 18}
+    check((code.d_split, code.d_full, code.approx_default) == (1, 18, True), "offsets read from index 4")
+    rng = np.random.default_rng(29)
+    word = code.encode(rng.integers(0, 2, code.kout, dtype=np.uint8))
+    frames = approx_frames(code, word, rng) * 4
+    frames = [np.concatenate([lam[code.tx_positions], np.zeros(-code.t % 64, np.int64)]) for lam in frames]
+
+    # selection: slot default (approximate here), exact, approximate, reject
+    jobs = [(select, mode, llrs) for llrs in frames for select in range(4) for mode in (1, 2)] + [(3, 0, frames[0])]
+    for tag, (select, mode, _) in enumerate(jobs):
+        reject = block.push(1 | (4 << 3) | (mode << 8) | (select << 12) | ((tag + 1) << 16))
+        check(reject == (select == 3), "selection %d mode %d reject flag" % (select, mode))
+    differ = 0
+    for tag, (select, mode, llrs) in enumerate(jobs):
+        job, user, bits = block.frame(llrs)
+        check(job.tag == tag + 1, "jobs in push order")
+        block.done(tag + 1)
+        if select == 3:
+            check(job.reject and user == dj_model.cpl_word(reject=True, tag=tag + 1), "fourth selection rejected")
+            continue
+        full = mode == 2
+        lam, _, _ = block.frame_lambda(code, llrs)
+        k = code.k_full if full else code.k_split
+        rhd, rit, rok = reference_decode(code, lam, 2, 5, k, full, 4, False, select != 1, offsets[full])
+        check(np.array_equal(bits, np.asarray(rhd)[code.info_positions]), "selection %d mode %d bits" % (select, mode))
+        check(user & 0x1F == rit and (user >> 6) & 1 == rok, "selection %d mode %d status" % (select, mode))
+        # the other mode's offset must give other bits somewhere, or the check above proves little
+        if select != 1:
+            other, _, _ = reference_decode(code, lam, 2, 5, k, full, 4, False, True, offsets[not full])
+            differ += not np.array_equal(np.asarray(other), np.asarray(rhd))
+    check(differ > 0, "offsets of the two modes give the same results on every frame")
+
+    # the default flag clear makes the slot default exact
+    for region, index, data in dj_model.image_words(case, {"d_split": 1}):
+        block.tab_write(1, region, index, data)
+    check(block.commit(1), "commit with the flag clear")
+    block.push(1 | (4 << 3) | (1 << 8) | (0x77 << 16))
+    job, user, bits = block.frame(frames[0])
+    lam, _, _ = block.frame_lambda(block.code_of(1), frames[0])
+    rhd, rit, _ = reference_decode(block.code_of(1), lam, 2, 5, case["k_split"], False, 4, False)
+    check(not job.approx and np.array_equal(bits, np.asarray(rhd)[code.info_positions]), "slot default exact")
 
 
 def test_codes():
@@ -439,6 +595,13 @@ def run_all():
     runs += test_decoder("s4", {}, (0.4, 0.8), parts_list=(2,))
     runs += test_decoder("c1920", {"n_short": 300, "q": 1}, (0.35, 0.5), widths=(5,))
     print("selftest: %d decoded frames compared with the edge-by-edge decoder" % runs)
+    test_approx_rows()
+    test_block_approx()
+    runs = test_decoder_approx("s8", {})
+    runs += test_decoder_approx("s8", {"n_short": 20, "q": 3}, widths=(5,))
+    runs += test_decoder_approx("s4", {}, parts_list=(2,), widths=(5,))
+    runs += test_decoder_approx("c1920", {"n_short": 300, "q": 1}, parts_list=(4,), widths=(5,))
+    print("selftest: %d approximate decoded frames compared with the edge-by-edge decoder" % runs)
 
 
 if __name__ == "__main__":
