@@ -35,8 +35,11 @@ def code_for(name):
 
 
 def simulate(task):
-    """Frame errors of one chunk: (name, full, fixed, k, shift, ebn0, seed, frames)."""
-    name, full, fixed, k, shift, ebn0, seed, frames = task
+    """Frame errors of one chunk: (name, full, fixed, k, shift, ebn0, seed, frames, offset).
+
+    An offset of None runs the exact check node, a number the approximate one with that d.
+    """
+    name, full, fixed, k, shift, ebn0, seed, frames, offset = task
     code = code_for(name)
     rate = code.kout / code.t
     sigma = np.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0 / 10.0)))
@@ -55,18 +58,19 @@ def simulate(task):
             lam = dj_model.requantize(llr8, shift, MSG_W)
         else:
             lam = llr
-        hd, used, _ = dj_model.decode(code, lam, PARTS, MSG_W, k, full, LIMIT, True, fixed=fixed)
+        hd, used, _ = dj_model.decode(code, lam, PARTS, MSG_W, k, full, LIMIT, True, fixed=fixed,
+                                      approx=offset is not None, offset=offset or 0)
         errors += int(np.count_nonzero((hd[:, code.info_positions] != info).any(1)))
         iters += int(used.sum())
         done += count
     return errors, frames, iters
 
 
-def run_point(pool, name, full, fixed, k, shift, ebn0, seed, min_errors, max_frames, chunk):
+def run_point(pool, name, full, fixed, k, shift, ebn0, seed, min_errors, max_frames, chunk, offset=None):
     errors = frames = iters = 0
     round_index = 0
     while errors < min_errors and frames < max_frames:
-        tasks = [(name, full, fixed, k, shift, ebn0, seed * 100003 + round_index * 64 + i, chunk)
+        tasks = [(name, full, fixed, k, shift, ebn0, seed * 100003 + round_index * 64 + i, chunk, offset)
                  for i in range(pool._processes)]
         round_index += 1
         for e, f, it in pool.map(simulate, tasks):
@@ -88,25 +92,29 @@ def crossing(points, target):
     return None
 
 
-def curve(pool, name, full, fixed, k, shift, start, step, seed, target, min_errors, max_frames, log):
+def curve(pool, name, full, fixed, k, shift, start, step, seed, target, min_errors, max_frames, log, offset=None):
     """FER points around the target, stepping up or down from start until the target is bracketed."""
     points = []
     ebn0 = start
     for _ in range(16):
         low = bool(points) and min(f for _, f in points) < 30 * target
         errors, frames, iters = run_point(pool, name, full, fixed, k, shift, ebn0, seed, min_errors, max_frames,
-                                          chunk=200 if low else 100)
+                                          chunk=200 if low else 100, offset=offset)
         fer = errors / frames
         points.append((ebn0, fer))
+        kind = "float" if not fixed else "fixed" if offset is None else "approx d=%d" % offset
         log("  %-6s %-5s %-5s k=%d Eb/N0=%5.2f dB  frames=%6d errors=%4d FER=%.2e avg iters=%.2f"
-            % (name, "full" if full else "split", "fixed" if fixed else "float", k, ebn0, frames, errors, fer,
-               iters / frames))
+            % (name, "full" if full else "split", kind, k, ebn0, frames, errors, fer, iters / frames))
         above = [x for x, f in points if f >= target]
         below = [x for x, f in points if f < target]
         if above and below:
             break
         ebn0 = round(max(above) + step if above else min(below) - step, 3)
     return points, crossing(points, target)
+
+
+def db_text(value):
+    return "n/a" if value is None else "%.2f dB" % value
 
 
 def k_sweep(pool, name, full, fixed, shift, ebn0, ks, frames, jobs, log):
@@ -136,6 +144,8 @@ def main():
     parser.add_argument("--target", type=float, default=1e-3)
     parser.add_argument("--min-errors", type=int, default=30)
     parser.add_argument("--sweep-frames", type=int, default=600)
+    parser.add_argument("--modes", default="split,full")
+    parser.add_argument("--exact-only", action="store_true", help="skip the approximate second minimum")
     parser.add_argument("--quick", action="store_true", help="fewer frames, for a smoke run")
     args = parser.parse_args()
     if args.quick:
@@ -150,8 +160,10 @@ def main():
     # first guess of an Eb/N0 near FER 1e-2 with the best k
     sweep_point = {("c2048", False): 4.75, ("c2048", True): 4.0, ("c5256", False): 5.25, ("c5256", True): 4.75}
     results = []
+    approx_results = []
     for name in args.codes.split(","):
-        for full in (False, True):
+        case = dj_model.load_case(CASES, name)
+        for full in [mode == "full" for mode in args.modes.split(",")]:
             mode = "full" if full else "split"
             ebn0 = sweep_point[(name, full)]
             log("k sweep %s %s, %d frames per point" % (name, mode, args.sweep_frames))
@@ -172,6 +184,17 @@ def main():
                                args.min_errors, max_frames, log)
             results.append((name, mode, k_float, k_fixed, shift, x_float, x_fixed))
 
+            # approximate second minimum with the k, d and shift of the code case
+            if not args.exact_only:
+                k_case = case["k_full" if full else "k_split"]
+                offset = case["d_full" if full else "d_split"]
+                _, x_approx = curve(pool, name, full, True, k_case, case["llr_shift"], at_fixed, 0.25, 303,
+                                    args.target, args.min_errors, max_frames, log, offset=offset)
+                approx_results.append((name, mode, k_case, offset, case["llr_shift"], x_float, x_fixed, x_approx))
+            log("  %s %s at FER %.0e: float %s, fixed %s%s" % (
+                name, mode, args.target, db_text(x_float), db_text(x_fixed),
+                "" if args.exact_only else ", approximate %s" % db_text(x_approx)))
+
     print()
     print("FER %.0e, %d partitions, %d-bit messages, limit %d with early termination, demodulator LLR step 1/%d"
           % (args.target, PARTS, MSG_W, LIMIT, DEMOD_SCALE))
@@ -190,6 +213,26 @@ def main():
         print("%-6s %-5s %7d %7d %9d %14s %14s %8s %s" % (
             name, mode, k_float, k_fixed, shift, "%.2f dB" % x_float if x_float else "n/a",
             "%.2f dB" % x_fixed if x_fixed else "n/a", gap_text, verdict))
+
+    if approx_results:
+        print()
+        print("approximate second minimum, k, d and llr_shift of the code case, gap to the floating-point decoder")
+        print("%-6s %-5s %3s %3s %9s %12s %12s %12s %8s %14s %s" % (
+            "code", "mode", "k", "d", "llr_shift", "float Eb/N0", "fixed Eb/N0", "approx Eb/N0", "gap",
+            "loss to fixed", "within 0.25 dB"))
+    for name, mode, k_case, offset, shift, x_float, x_fixed, x_approx in approx_results:
+        text = ["%.2f dB" % x if x is not None else "n/a" for x in (x_float, x_fixed, x_approx)]
+        if x_float is None or x_approx is None:
+            gap_text, verdict = "n/a", "no crossing"
+            failed = True
+        else:
+            gap = x_approx - x_float
+            gap_text = "%.2f dB" % gap
+            verdict = "yes" if gap <= 0.25 else "no"
+            failed |= gap > 0.25
+        loss = "%.2f dB" % (x_approx - x_fixed) if x_approx is not None and x_fixed is not None else "n/a"
+        print("%-6s %-5s %3d %3d %9d %12s %12s %12s %8s %14s %s" % (
+            name, mode, k_case, offset, shift, text[0], text[1], text[2], gap_text, loss, verdict))
     log("done")
     pool.close()
     return 1 if failed else 0
