@@ -135,3 +135,62 @@ issues does not pass yet.
      - TUSER marks the first beat of a frame. Intake opens a frame only on such
        a beat and drops stray beats, setting an error bit.
      - ``reset_traffic``
+
+Approximate second minimum (planned)
+------------------------------------
+
+One reviewer worked through the plan of the approximate check node (see the
+microarchitecture's later work) with the requirements. The RTL is not built
+yet, so the tests named for it below do not exist yet. The model, its self-test
+and the accuracy sweep do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - A1
+     - Held only against a floating-point decoder with the same offset, the
+       approximate decoder can pass while being far worse than the
+       floating-point min-sum that the accuracy requirement refers to, because
+       the loss of the twin is never measured.
+     - serious
+     - The approximate fixed-point decoder is held to 0.25 dB of the existing
+       floating-point decoder of the same mode, on both reference codes and in
+       both modes, with the ``k`` and ``d`` of the code case.
+     - ``make accuracy``, approximate table
+   * - A2
+     - The min2 accumulator gate stays on in approximate passes. Every frame
+       still matches the model, so the power saving is lost without a failing
+       test, and a comparison with early termination mixes iteration counts
+       into the figure.
+     - serious
+     - An assertion that no min2 accumulator enable fires in an approximate
+       pass, and an activity test at 8 fixed iterations that expects exactly
+       the min2 bits fewer, computed from the code shape.
+     - planned: the assertion in every test, the activity test in both modes
+   * - A3
+     - A commit check on ``d`` refuses tables that hosts commit today, since
+       index 4 is ignored now. Descriptor bits 13:12 of 3 turn a job that is
+       valid today into a reject job.
+     - minor
+     - No commit check on ``d``, because the clamp to ``M`` covers every value.
+       The specification will record the descriptor field as a change of
+       reserved bits when the RTL is built.
+     - model self-test (commit with ``d`` above ``M``, fourth value rejected in
+       order); planned: the same at the top level
+   * - A4
+     - Two smallest magnitudes tie in one row part. The exact min2 then equals
+       min1, so the idx rule was never visible, but ``min1 + d`` differs from
+       min1, and an accumulator that updates on less-or-equal no longer matches
+       the model.
+     - minor
+     - The accumulators keep the specification's idx rule, which is now
+       observable.
+     - model self-test (ties inside and across partitions, split and full);
+       planned: directed approximate ties at the top level and a new look at
+       the compare-line mutants of dj_cnu

@@ -404,3 +404,88 @@ closes when both units pass. The strobes ``sq_push_o``, ``cq_pop_o`` and
 for the table only when it targets TAB_DATA or TAB_COMMIT and those writes raise
 none of them. Other paths between units are covered by whole-block synthesis,
 which times the linked netlist before placement.
+
+Later work
+----------
+
+Features planned after release 1.0 are run-time choices, so a job that does not
+select them decodes exactly as described above.
+
+Approximate second minimum (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of this check node is not built yet. The reference model implements it,
+and the code cases carry its offsets. It follows the probabilistic min-sum of
+"A Fully-Parallel LDPC Decoder Architecture Using Probabilistic Min-Sum
+Algorithm for High-Throughput Applications", and its purpose is lower power at
+unchanged throughput.
+
+An approximate pass accumulates only min1, idx, the sign product and the
+parity of each row. The second minimum is derived from the first as
+``min2' = min(min1 + d, M)``, with ``M = 2^(W-1) - 1`` and ``d`` the code
+slot's offset for the job's mode. In split mode the row-state load of stage X
+writes ``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary
+row state. In full mode each partition drives ``min2'`` to dj_mexch in place of
+its accumulated min2, and the merge is unchanged. The row's min2 is then the
+smaller of the smallest min1 of the other partitions and ``min(min1 + d, M)`` of
+the owner.
+
+The accumulators keep the specification's rule for idx, so a magnitude replaces
+min1 only when it is strictly smaller. In an exact pass that rule cannot be
+seen, because a tie makes min1 equal min2. In an approximate pass with ``d > 0``
+the edge that idx names receives a larger message than its tied partner, so an
+update on less-or-equal would differ from the model. A tie across partitions in
+full mode stays invisible, because the tied partition that is not the owner
+offers its min1 and the merged min2 then equals min1. The owner rule of the
+lowest-numbered partition therefore gives the same messages as the block-column
+order of the specification.
+
+The choice is made per job in descriptor bits 13:12, which are reserved in the
+present specification and written as zero by software. It is resolved at the
+push and fixed for the job like the mode.
+
+===== ==================================================
+Value Check node of the job
+===== ==================================================
+0     default of the code slot (parameter index 4, bit 16)
+1     exact
+2     approximate
+3     none, reject job
+===== ==================================================
+
+A flag for the choice travels with every pass through the pipeline next to the
+slot and mode bits, so the two interleaved slots can run different choices. The
+first column of an approximate pass loads the neutral accumulator as an exact
+pass does. The code slot holds the offsets and the default in parameter index
+4, which the present specification reserves. Indices 5 to 7 stay reserved.
+
+===== ===== ===============================================
+Index Bits  Field
+===== ===== ===============================================
+4     4:0   ``d_split``, offset of split mode, 0 to 31
+4     12:8  ``d_full``, offset of full mode, 0 to 31
+4     16    approximate check node by default
+===== ===== ===============================================
+
+A commit does not check the offsets. The adder is as wide as the field and its
+sum is clamped to ``M``, so every value gives a valid row state, and a table
+that commits today still commits.
+
+The code builder chooses ``d_split`` and ``d_full`` of every case at the case's
+``k`` and ``llr_shift``, with 4 partitions (2 for a code of fewer than 8 block
+columns), 5-bit messages and a limit of 8 with early termination. Starting at
+7 dB, Eb/N0 is lowered in steps of 0.25 dB until the exact decoder fails at
+least 3 of 100 frames. At that point 900 frames are decoded with the offsets 0,
+2, 4, 6, 8, 11 and 15 and then the two neighbours of the best one. The fewest
+frame errors win, then the fewest iterations, then the smaller offset. In split
+mode the best offsets lie at or just below ``M`` on every code but s8, so the
+estimate is nearly the constant ``M``. The chosen offsets are 14 in split mode
+on both reference codes, and 9 (2,048 bits) and 10 (5,256 bits) in full mode.
+
+The min2 field of the accumulators will have a clock gate of its own, of
+``LANES·(W - 1)`` flops per block row, which stays off while stage C carries an
+approximate pass. The inputs of its compare will be held then as well, so an
+approximate pass toggles neither the min2 flops nor their compare logic. The planned checks are an assertion in dj_cnu that this gate stays off in
+approximate passes, and an activity test at 8 fixed iterations in both modes
+that expects the approximate job's activity to be the exact job's less the min2
+gate bits of every accumulator update, computed from the code shape.
