@@ -108,7 +108,12 @@ def curve(pool, name, full, fixed, k, shift, start, step, seed, target, min_erro
         above = [x for x, f in points if f >= target]
         below = [x for x, f in points if f < target]
         if above and below:
-            break
+            # a point without errors gives no log-scale interpolation, so the bracket is halved
+            nearest = min(below)
+            if dict(points)[nearest] > 0 or nearest - max(above) < 0.05:
+                break
+            ebn0 = round((nearest + max(above)) / 2, 3)
+            continue
         ebn0 = round(max(above) + step if above else min(below) - step, 3)
     return points, crossing(points, target)
 
