@@ -88,6 +88,20 @@ package dj_pkg;
       dense_rows: 8
   };
 
+  localparam dj_cfg_t DJ_CFG_GATE = '{
+      lanes: 32,
+      parts: 2,
+      msg_w: 5,
+      max_mb: 6,
+      max_nb: 8,
+      codes: 8,
+      sq_depth: 32,
+      cq_depth: 32,
+      llr_bufs: 3,
+      hd_bufs: 4,
+      dense_rows: 8
+  };
+
   // fixed field widths, sized for the largest build
   localparam int unsigned TAG_W = 16;
   localparam int unsigned ITER_W = 5;
