@@ -35,6 +35,7 @@ class dj_env;
     cq = new(host, sb);
     hd_monitor = new(int'(cfg.parts));
     sink.set_mode(SINK_ALWAYS);
+    if (cfg.max_nb < 32) case_short = "s8";
     void'($value$plusargs("CASE_SHORT=%s", case_short));
     void'($value$plusargs("CASE_LONG=%s", case_long));
     void'($value$plusargs("LLR_SCALE=%f", llr_scale));
@@ -135,12 +136,28 @@ class dj_env;
     host.fast = 0;
   endtask
 
+  // The model writes every generator word of the largest build. A build with a narrower
+  // generator holds fewer words per row and refuses the others, so they are left out here and
+  // must be zero.
+  function void drop_unheld(ref tab_word_t words[$]);
+    int unsigned held;
+    held = (cfg.max_nb * cfg.max_mb + 31) / 32;
+    for (int w = words.size() - 1; w >= 0; w--) begin
+      if (words[w].region != 32'(TAB_GEN) || words[w].index % 16 < held) continue;
+      if (words[w].data != 0) begin
+        tb_fail($sformatf("generator word %0d is not held by the build", words[w].index));
+      end
+      words.delete(w);
+    end
+  endfunction
+
   task automatic write_image(int slot, string case_name, string overrides, output int refused,
                              input bit params_only = 0);
     tab_word_t words[$];
     dj_code_info info;
     model.image(case_name, overrides, words);
     if (params_only) words = words.find(word) with (word.region == 0);
+    drop_unheld(words);
     info = new();
     info.case_name = case_name;
     info.overrides = overrides;

@@ -11,6 +11,8 @@ module dj_tb_top;
   localparam dj_cfg_t CFG = DJ_CFG_M4;
 `elsif DJ_CFG_M6
   localparam dj_cfg_t CFG = DJ_CFG_M6;
+`elsif DJ_CFG_GATE
+  localparam dj_cfg_t CFG = DJ_CFG_GATE;
 `else
   localparam dj_cfg_t CFG = DJ_CFG_SHIP;
 `endif
