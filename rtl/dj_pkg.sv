@@ -92,7 +92,7 @@ package dj_pkg;
       lanes: 32,
       parts: 2,
       msg_w: 5,
-      max_mb: 6,
+      max_mb: 3,
       max_nb: 8,
       codes: 8,
       sq_depth: 32,

@@ -35,7 +35,7 @@ class dj_env;
     cq = new(host, sb);
     hd_monitor = new(int'(cfg.parts));
     sink.set_mode(SINK_ALWAYS);
-    if (cfg.max_nb < 32) case_short = "s8";
+    if (cfg.max_nb < 32) case_short = (cfg.max_mb < 6) ? "s4" : "s8";
     void'($value$plusargs("CASE_SHORT=%s", case_short));
     void'($value$plusargs("CASE_LONG=%s", case_long));
     void'($value$plusargs("LLR_SCALE=%f", llr_scale));
