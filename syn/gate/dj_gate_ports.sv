@@ -25,6 +25,25 @@ module dj_gate_ports;
       controls++; \
     end
 
+  // one define per field of a port, naming its bit range
+  `define DJ_GATE_FIELD(TYPE, FIELD, ONES, PORT, NAME) \
+    begin \
+      TYPE value; \
+      int low; \
+      int width; \
+      value = '0; \
+      value.FIELD = ONES; \
+      low = -1; \
+      width = 0; \
+      for (int index = 0; index < $bits(TYPE); index++) begin \
+        if (value[index]) begin \
+          if (low < 0) low = index; \
+          width++; \
+        end \
+      end \
+      $fdisplay(file, "`define DJ_GATE_%s %s[%0d +: %0d]", NAME, PORT, low, width); \
+    end
+
   initial begin
     string widths_path;
     string checks_path;
@@ -52,6 +71,35 @@ module dj_gate_ports;
     $fdisplay(file, "`define DJ_GATE_OUT_W %0d", $bits(dj_out_axis_t));
     $fdisplay(file, "`define DJ_GATE_ENC_IN_W %0d", $bits(dj_enc_in_axis_t));
     $fdisplay(file, "`define DJ_GATE_ENC_OUT_W %0d", $bits(dj_enc_out_axis_t));
+    $fdisplay(file, "`define DJ_GATE_ID 32'h%08x", DJ_ID);
+    $fdisplay(file, "`define DJ_GATE_REG_ID %0d", REG_ID);
+    $fdisplay(file, "`define DJ_GATE_REG_SQ_PUSH %0d", REG_SQ_PUSH);
+    `DJ_GATE_FIELD(dj_axil_req_t, aw.addr, '1, "axil_req_i", "AW_ADDR")
+    `DJ_GATE_FIELD(dj_axil_req_t, aw_valid, '1, "axil_req_i", "AW_VALID")
+    `DJ_GATE_FIELD(dj_axil_req_t, w.data, '1, "axil_req_i", "W_DATA")
+    `DJ_GATE_FIELD(dj_axil_req_t, w.strb, '1, "axil_req_i", "W_STRB")
+    `DJ_GATE_FIELD(dj_axil_req_t, w_valid, '1, "axil_req_i", "W_VALID")
+    `DJ_GATE_FIELD(dj_axil_req_t, b_ready, '1, "axil_req_i", "B_READY")
+    `DJ_GATE_FIELD(dj_axil_req_t, ar.addr, '1, "axil_req_i", "AR_ADDR")
+    `DJ_GATE_FIELD(dj_axil_req_t, ar_valid, '1, "axil_req_i", "AR_VALID")
+    `DJ_GATE_FIELD(dj_axil_req_t, r_ready, '1, "axil_req_i", "R_READY")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, aw_ready, '1, "axil_rsp_o", "AW_READY")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, w_ready, '1, "axil_rsp_o", "W_READY")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, b_resp, dj_axil_resp_e'('1), "axil_rsp_o", "B_RESP")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, b_valid, '1, "axil_rsp_o", "B_VALID")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, ar_ready, '1, "axil_rsp_o", "AR_READY")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, r_data, '1, "axil_rsp_o", "R_DATA")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, r_resp, dj_axil_resp_e'('1), "axil_rsp_o", "R_RESP")
+    `DJ_GATE_FIELD(dj_axil_rsp_t, r_valid, '1, "axil_rsp_o", "R_VALID")
+    `DJ_GATE_FIELD(dj_llr_axis_t, tvalid, '1, "s_llr_i", "LLR_VALID")
+    `DJ_GATE_FIELD(dj_llr_axis_t, tuser, '1, "s_llr_i", "LLR_USER")
+    `DJ_GATE_FIELD(dj_llr_axis_t, tlast, '1, "s_llr_i", "LLR_LAST")
+    `DJ_GATE_FIELD(dj_out_axis_t, tvalid, '1, "m_out_o", "OUT_VALID")
+    `DJ_GATE_FIELD(dj_out_axis_t, tdata, '1, "m_out_o", "OUT_DATA")
+    `DJ_GATE_FIELD(dj_out_axis_t, tuser, '1, "m_out_o", "OUT_USER")
+    `DJ_GATE_FIELD(dj_out_axis_t, tuser.reject, '1, "m_out_o", "OUT_REJECT")
+    `DJ_GATE_FIELD(dj_out_axis_t, tuser.tag, '1, "m_out_o", "OUT_TAG")
+    `DJ_GATE_FIELD(dj_out_axis_t, tlast, '1, "m_out_o", "OUT_LAST")
     $fclose(file);
     $finish;
   end

@@ -1,20 +1,21 @@
 #!/usr/bin/env bash
-# usage: syn/gate/gate.sh BUILD_DIR [synth|test|reset ...]
+# usage: syn/gate/gate.sh BUILD_DIR [synth|build|test|reset ...]
 set -u -o pipefail
 
 build=$(mkdir -p "${1:?build folder}" && cd "$1" && pwd) || exit 1
 shift
 self=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 cd "$(dirname "$self")/../.."
-steps=("${@:-synth test reset}")
+steps=("${@:-synth build test reset}")
 steps=(${steps[*]})
 export TMPDIR=/tmp
 
-cfg=${GATE_CFG:-DJ_CFG_P2}
-test_name=${GATE_TEST:-clean}
+cfg=${GATE_CFG:-DJ_CFG_GATE}
+tests=(${GATE_TESTS:-clean random enc_loopback})
 seed=${GATE_SEED:-1}
-reset_cycles=${GATE_RESET_CYCLES:-20}
+check_cycles=${GATE_CHECK_CYCLES:-60}
 netlist=$build/dj_ldpc_gate.v
+flat=$build/dj_ldpc_gate_flat.v
 cells=$build/sg13g2_stdcell_functional.v
 
 # step runner: elapsed time and peak resident memory of the step and its children
@@ -72,9 +73,6 @@ for module in "${wrappers[@]}"; do
   wrapper_files+=("rtl/$module.sv")
 done
 
-# decoder datapath units that drive x in the reset check
-xstub_units=(dj_cnu dj_vnu dj_agen dj_shift dj_mexch)
-
 synth() {
   command -v yosys > /dev/null || fail "yosys not found"
   printf '%s\n' "${files[@]}" dv/lint/dj_build_top.sv > "$build/files.f"
@@ -91,7 +89,7 @@ synth() {
     unset="$unset -unset $name"
   done
 
-  cat > "$build/synth.ys" << EOF
+  cat > "$build/synth.ys" << SCRIPT
 read_liberty -lib $stdcell
 read_verilog -lib syn/dj_tech_stubs.v
 read_slang -DSYNTHESIS -DDJ_BUILD_CFG=$cfg --top dj_build_top --best-effort-hierarchy $blackboxes -f $build/files.f
@@ -105,30 +103,45 @@ abc -liberty $stdcell -D $period_ps $dont_use
 setundef -zero
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 opt_clean -purge
+hierarchy -top dj_ldpc
 check -assert -mapped
 tee -o $build/cells.rpt stat -top dj_build_top
 write_verilog -noattr -noexpr -nohex -nodec $build/netlist_raw.v
-EOF
+SCRIPT
   yosys -q -l "$build/yosys.log" -s "$build/synth.ys" > /dev/null 2>&1 || fail "yosys, see $build/yosys.log"
   if grep -q "Resizing cell port" "$build/yosys.log"; then
     fail "a port connection was resized, see $build/yosys.log"
   fi
-  rm -rf "$build/split"
-  mkdir -p "$build/split"
   local overrides=()
   for module in "${wrappers[@]}"; do
     overrides+=(--wrapper "$module" "rtl/$module.sv")
   done
   python3 syn/gate/netlist.py "$build/netlist_raw.v" "$netlist" "${overrides[@]}" \
-    --split "$build/split" --flat dj_out_gate "${xstub_units[@]/#/--xstub=}" \
     || fail "netlist clean-up"
   python3 syn/gate/cells.py "$cell_models" "$cells" || fail "cell models"
+
+  # Verilator takes the cells from their liberty functions, flattened into the units. One
+  # module instance per cell needs several times the memory and build time.
+  cat > "$build/flat.ys" << SCRIPT
+read_liberty -ignore_miss_func $stdcell
+read_verilog -lib -sv $build/wrapper_stubs.sv
+read_verilog $netlist
+hierarchy -check -top dj_ldpc
+setattr -mod -set keep_hierarchy 1 dj_*
+flatten -noscopeinfo
+opt_clean -purge
+hierarchy -top dj_ldpc
+select -assert-none t:sg13g2_*
+write_verilog -noattr $flat
+SCRIPT
+  yosys -q -l "$build/flat.log" -s "$build/flat.ys" > /dev/null 2>&1 \
+    || fail "flat netlist, see $build/flat.log"
   grep -E '^ +[0-9]+ +[0-9.]* *cells$|Number of cells' "$build/cells.rpt" | tail -1
 }
 
-# one top-level test of the project's testbench on the netlist
-test_netlist() {
-  [ -s "$netlist" ] || fail "no netlist, run the synth step first"
+# the project's testbench built on the netlist
+build_tb() {
+  [ -s "$flat" ] || fail "no flat netlist, run the synth step first"
   [ -n "${GATE_VERILATOR:-}" ] && [ -n "${GATE_TB_SOURCES:-}" ] \
     || fail "GATE_VERILATOR and GATE_TB_SOURCES are set by make gate"
   local tb=$build/tb
@@ -136,68 +149,48 @@ test_netlist() {
   rm -f "$tb/dj_tb"
 
   # Only the testbench's own files are taken, because the other bound checkers name RTL
-  # units. The activity probes are left out as well, because most wrappers sit inside the
-  # unit libraries, which cannot reach the testbench package.
+  # units. The activity probes are left out as well, because they are bound to RTL units.
   local sources=()
   for file in $GATE_TB_SOURCES; do
     [[ $file == dv/tb/* && $file != */dj_tb_activity.sv ]] && sources+=("$file")
   done
 
-  # large units, each into a library of its own
-  local blocks=()
-  mapfile -t blocks < "$build/split/blocks.txt"
-  echo "gate: ${#blocks[@]} unit libraries, logs in $tb/lib"
-  rm -rf "$tb/lib"
-  mkdir -p "$tb/lib"
-  printf '%s\n' "${blocks[@]}" | xargs -P "${GATE_BLOCK_JOBS:-2}" -I{} "$self" "$build" @block {} \
-    || fail "unit library build"
-  local libraries=()
-  for block in "${blocks[@]}"; do
-    libraries+=("$tb/lib/$block/$block.sv" "$tb/lib/$block/lib$block.a")
-  done
-
   echo "gate: testbench build, log in $tb/build.log"
   # shellcheck disable=SC2086
   $GATE_VERILATOR +define+DJ_GATE +define+$cfg -Mdir "$tb/obj" -o ../dj_tb \
-    -MAKEFLAGS OPT_FAST=-O1 syn/gate/dj_gate.vlt rtl/dj_pkg.sv "${wrapper_files[@]}" \
-    "$build/split/rest.v" "$cells" "$cell_udps" "${libraries[@]}" "${sources[@]}" \
-    dv/tb/dj_model_bridge.c > "$tb/build.log" 2>&1
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 syn/gate/dj_gate.vlt rtl/dj_pkg.sv \
+    "${wrapper_files[@]}" "$flat" "${sources[@]}" dv/tb/dj_model_bridge.c > "$tb/build.log" 2>&1
   [ -x "$tb/dj_tb" ] || {
     grep -E '%(Error|Warning)' "$tb/build.log" | head -30
     fail "testbench build"
   }
+}
 
-  echo "gate: test $test_name seed $seed, log in $tb/$test_name-$seed.log"
-  local log=$tb/$test_name-$seed.log
-  timeout "${GATE_TIMEOUT:-7200}" "$tb/dj_tb" +TEST="$test_name" +SEED="$seed" \
-    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$tb/$test_name-$seed.job" \
+# one top-level test on the netlist
+test_netlist() {
+  local name=$1
+  local tb=$build/tb
+  [ -x "$tb/dj_tb" ] || fail "no netlist testbench, run the build step first"
+  local log=$tb/$name-$seed.log
+  echo "gate: test $name seed $seed, log in $log"
+  timeout "${GATE_TIMEOUT:-3600}" "$tb/dj_tb" +TEST="$name" +SEED="$seed" \
+    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$tb/$name-$seed.job" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
   local status=$?
-  grep -E '^(STATS|CHECKS|TEST)' "$log"
-  [ "$status" -eq 0 ] && grep -q "^TEST $test_name PASS" "$log" || fail "test $test_name, exit $status"
+  grep -E '^(STATS|CHECKS|ENC|TEST)' "$log"
+  [ "$status" -eq 0 ] && grep -q "^TEST $name PASS" "$log" || fail "test $name, exit $status"
 }
 
-# one unit of the netlist verilated into a library
-build_block() {
-  local name=$1
-  local dir=$build/tb/lib/$name
-  verilator --cc --build --lib-create "$name" --top-module "$name" -Mdir "$dir" --build-jobs 1 \
-    --timescale 1ns/1ps --x-assign unique --x-initial unique --assert -Wno-fatal -Wno-lint \
-    -Wno-style -MAKEFLAGS OPT_FAST=-O1 "${wrapper_files[@]}" "$build/split/$name.v" "$cells" \
-    "$cell_udps" > "$dir.log" 2>&1
-  [ -s "$dir/lib$name.a" ] || fail "library of $name, see $dir.log"
-}
-
-# the netlist started from x in Icarus, control outputs checked after reset release
+# the netlist started from x in Icarus, control outputs and first transfers after reset
 reset_check() {
-  [ -s "$build/split/reset.v" ] || fail "no reset netlist, run the synth step first"
+  [ -s "$netlist" ] || fail "no netlist, run the synth step first"
   command -v iverilog > /dev/null || fail "iverilog not found"
   command -v verilator > /dev/null || fail "verilator not found"
   local reset=$build/reset
   mkdir -p "$reset"
   rm -f "$reset/dj_gate_widths.svh" "$reset/dj_gate_controls.svh" "$reset/reset.vvp"
 
-  # control bit positions, taken from the port types of dj_pkg
+  # control bit positions and port fields, taken from the port types of dj_pkg
   verilator --binary -Wno-fatal --top-module dj_gate_ports -Mdir "$reset/ports" -o ports \
     rtl/dj_pkg.sv syn/gate/dj_gate_ports.sv > "$reset/ports.log" 2>&1 || fail "port map build"
   "$reset/ports/ports" +WIDTHS="$reset/dj_gate_widths.svh" +CHECKS="$reset/dj_gate_controls.svh" \
@@ -208,7 +201,7 @@ reset_check() {
   local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
   echo "gate: Icarus compile, log in $reset/compile.log"
   iverilog -g2012 -DSYNTHESIS -o "$reset/reset.vvp" -s dj_gate_reset_tb -I "$reset" -y "$sram" \
-    "${wrapper_files[@]}" "$build/split/reset.v" "$cells" "$cell_udps" \
+    "${wrapper_files[@]}" "$netlist" "$cells" "$cell_udps" \
     "$sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
     "$sram/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v" \
     syn/gate/dj_gate_reset_tb.sv > "$reset/compile.log" 2>&1 || {
@@ -216,16 +209,23 @@ reset_check() {
     fail "Icarus compile"
   }
   echo "gate: Icarus run, log in $reset/run.log"
-  vvp -n "$reset/reset.vvp" +CHECK_CYCLES="$reset_cycles" > "$reset/run.log" 2>&1
+  vvp -n "$reset/reset.vvp" +CHECK_CYCLES="$check_cycles" > "$reset/run.log" 2>&1
   grep -E '^gate-reset' "$reset/run.log"
-  grep -q '^CHECK gate-reset PASS' "$reset/run.log" || fail "control output x after reset"
+  grep -q '^CHECK gate-reset PASS' "$reset/run.log" || fail "reset check"
+
+  # the same run with reset never asserted must fail
+  vvp -n "$reset/reset.vvp" +CHECK_CYCLES="$check_cycles" +SKIP_RESET > "$reset/skip.log" 2>&1
+  grep -q '^CHECK gate-reset FAIL' "$reset/skip.log" || fail "the check passed without reset"
+  local unknown
+  unknown=$(grep -c 'is x or z' "$reset/skip.log")
+  echo "gate: without reset the check fails with $unknown control bits unknown"
 }
 
 # each step runs in its own process under time
 case ${steps[0]} in
   @synth) synth; exit ;;
-  @test) test_netlist; exit ;;
-  @block) build_block "${steps[1]}"; exit ;;
+  @build) build_tb; exit ;;
+  @test-*) test_netlist "${steps[0]#@test-}"; exit ;;
   @reset) reset_check; exit ;;
 esac
 
@@ -233,7 +233,13 @@ status=0
 for step in "${steps[@]}"; do
   case $step in
     synth) run_step synth || exit 1 ;;
-    test | reset) run_step "$step" || status=1 ;;
+    build) run_step build || status=1 ;;
+    test)
+      for name in "${tests[@]}"; do
+        run_step "test-$name" || status=1
+      done
+      ;;
+    reset) run_step reset || status=1 ;;
     *) fail "unknown step $step" ;;
   esac
 done

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 
 import argparse
-import os
 import re
 import sys
 
@@ -44,13 +43,6 @@ def main():
     parser.add_argument("--top", default="dj_build_top")
     parser.add_argument("--wrapper", nargs=2, action="append", default=[],
                         metavar=("MODULE", "RTL"))
-    parser.add_argument("--split", metavar="DIR",
-                        help="folder for the block netlists and the rest of the netlist")
-    parser.add_argument("--block-cells", type=int, default=5000)
-    parser.add_argument("--flat", action="append", default=[],
-                        help="module kept out of the blocks")
-    parser.add_argument("--xstub", action="append", default=[],
-                        help="unit replaced by a source of x in the reset netlist")
     args = parser.parse_args()
 
     with open(args.raw) as raw:
@@ -98,50 +90,6 @@ def main():
     with open(args.output, "w") as output:
         output.write(text)
     print(f"netlist.py: {len(names)} modules, top dj_ldpc")
-
-    # Verilator runs out of memory on the whole netlist at once, so every large unit without
-    # units of its own is verilated alone into a library
-    if args.split:
-        rest = []
-        blocks = []
-        for match in re.finditer(r"^module\s+(\w+).*?^endmodule\n", text, re.M | re.S):
-            name, body = match.group(1), match.group(0)
-            cells = len(re.findall(r"^\s+sg13g2_\w+\s", body, re.M))
-            units = re.findall(r"^\s+(dj_\w+_gate\w*)\s", body, re.M)
-            if name not in args.flat and cells >= args.block_cells and not units:
-                blocks.append(name)
-                with open(os.path.join(args.split, name + ".v"), "w") as block:
-                    block.write(body)
-            else:
-                rest.append(body)
-        with open(os.path.join(args.split, "rest.v"), "w") as output:
-            output.write("\n".join(rest))
-        with open(os.path.join(args.split, "blocks.txt"), "w") as output:
-            output.write("".join(block + "\n" for block in blocks))
-        print(f"netlist.py: {len(blocks)} blocks")
-
-        # Gates and UDPs never turn an x input into a known output that a 0 or 1 would not
-        # give, so a control output known with these units driving x is known with them in.
-        reset = []
-        stubs = 0
-        for match in re.finditer(r"^module\s+(\w+).*?^endmodule\n", text, re.M | re.S):
-            name, body = match.group(1), match.group(0)
-            if re.sub(r"_gate(_\d+)?$", "", name) not in args.xstub:
-                reset.append(body)
-                continue
-            head = re.match(r"module\s+\w+\s*\(.*?\);\n", body, re.S).group(0)
-            ports = re.findall(r"^\s*(input|output)\s*(\[[^\]]+\])?\s*(\w+);", body, re.M)
-            lines = [head]
-            for direction, width, port in ports:
-                lines.append(f"  {direction} {width or ''} {port};\n")
-            for direction, width, port in ports:
-                if direction == "output":
-                    lines.append(f"  assign {port} = 'x;\n")
-            reset.append("".join(lines) + "endmodule\n")
-            stubs += 1
-        with open(os.path.join(args.split, "reset.v"), "w") as output:
-            output.write("\n".join(reset))
-        print(f"netlist.py: {stubs} units driving x in the reset netlist")
 
 
 if __name__ == "__main__":
