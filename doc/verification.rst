@@ -669,12 +669,26 @@ with other jobs running, above the 30 minutes planned for it.
 Gate-level checks
 -----------------
 
-``make gate``, outside CI, synthesizes the p2 build (80 lanes, 2 partitions,
-5-bit messages) and checks the netlist in three steps. Each step prints a
-``CHECK gate-<step> PASS|FAIL`` line with its wall time and the peak resident
-memory of its largest process, and a failing step fails the target. The shipped
-build (1.47 million cells) was not used, because p2 at half its size already
-needs more memory than one simulation job may take on the project's machines.
+``make gate``, outside CI, synthesizes the gate build to a netlist and checks
+it in four steps. Each step prints a ``CHECK gate-<step> PASS|FAIL`` line with
+its wall time and the peak resident memory of its largest process, and a failing
+step fails the target, as does a missing tool, file or log line.
+
+The gate build (``DJ_CFG_GATE``) has 32 lanes, 2 partitions, 5-bit messages,
+at most 3 block rows and 8 block columns, and the queues, buffers and code slots
+of the shipped build. It loads the project's code ``s4`` (Z = 31, Nb = 4,
+Mb = 3), which the testbench picks on any build with fewer than 32 block
+columns. The shipped build (1.47 million cells) and p2 (726,279 cells) are far
+too large for one simulation job on the project's machines, and with 6 block
+rows the gate build gave 268,588 cells, and its Verilator build (with one module
+instance per cell) was stopped by the machine running out of memory. The datapath of the gate build is the one
+of the shipped build with fewer lanes and rows, so the message width, the
+partition exchange, the encoder and every control unit are the same logic.
+
+The model writes the 14 generator words per row of the largest build. The
+testbench leaves out the words past the generator width of the build
+(``max_nb · max_mb`` bits), which a build with a narrower generator refuses,
+and fails if one of them is not zero.
 
 Synthesis (``gate-synth``) runs Yosys with ``read_slang`` on the file list of
 ``rtl/dj_ldpc.f``, the slow-corner SG13G2 standard-cell liberty and the cells
@@ -687,45 +701,63 @@ black-box instance the port widths of the first instance, so its black boxes are
 replaced, before the hierarchy is checked, by stubs made from the wrappers' RTL
 headers, and any resized port connection fails the step.
 
-======================== ==========================================
-Netlist of p2            Count
-======================== ==========================================
-standard cells           726,279
-flip-flops               107,335
-clock gates (black box)  304
-RAMs (black box)         10
-======================== ==========================================
+========================= =======
+Netlist of the gate build Count
+========================= =======
+standard cells            164,398
+flip-flops                26,398
+clock gates (black box)   113
+RAMs (black box)          10
+========================= =======
 
-The standard cells are simulated with the PDK's Verilog models, copied with
-their specify blocks removed and each ``delayed_`` net tied to its pin, which
-gives zero-delay functional models. The flip-flop and latch models read only the
-delayed nets, which Verilator leaves undriven, and Icarus refuses the ``ifnone``
-edge paths of the specify blocks.
+Two simulation views are written from the one netlist. For Icarus the cells are
+the PDK's Verilog models, copied with their specify blocks removed and each
+``delayed_`` net tied to its pin, which gives zero-delay functional models. The
+flip-flop and latch models read only the delayed nets, and Icarus refuses the
+``ifnone`` edge paths of the specify blocks. For Verilator, Yosys reads the
+liberty with its cell functions, flattens the cells into the unit modules and
+writes the result, so every cell becomes an expression or a flip-flop process.
+One module instance per cell needed several times the memory and build time.
 
-The netlist test (``gate-test``) runs test ``clean``, seed 1, of the top-level
-testbench on the netlist with the same model and scoreboard, built by Verilator
-with the define ``DJ_GATE``. The wrappers are simulated with their RTL models.
-One Verilator run on the whole netlist needs more than 7 GB, so every unit of at
-least 5,000 cells with no units of its own is verilated alone into a library
-(``--lib-create``), and the rest of the netlist is built with the testbench and
-linked to those libraries. The hard-decision monitor is bound to the ports of
-``dj_out_gate``, which keep their RTL names. Only the files of the testbench
-folder are compiled, so checkers bound to RTL units elsewhere are left out. The
-activity probes and the check for enables while idle are left out as well,
-because most wrappers sit inside the libraries, which cannot reach the testbench
-package. The assertions of the units are not in the netlist.
+The netlist tests (``gate-build`` and ``gate-test-<name>``) run tests ``clean``,
+``random`` and ``enc_loopback``, seed 1, of the top-level testbench on the
+netlist, with the same model and scoreboard, built by Verilator with the define
+``DJ_GATE``. Every unit is synthesized to cells, and only the RAM and clock-gate
+wrappers are simulated with their RTL models. ``random`` sends 24 noisy frames
+between 3.0 and 8.0 dB in all three modes, and every output frame is compared
+bit by bit, with its status, against the model. ``enc_loopback`` encodes four codewords, checks them against the model
+and H·c = 0, and decodes them again. The hard-decision monitor is bound to the
+ports of ``dj_out_gate``, which keep their RTL names. Only the files of the
+testbench folder are compiled, so checkers bound to RTL units elsewhere, the
+activity probes and the check for enables while idle are left out. The
+assertions of the units are not in the netlist.
 
-The reset check (``gate-reset``) runs in Icarus with no initial values. The
-wrappers are compiled with ``SYNTHESIS`` defined, so small RAMs are flip-flop
-arrays without initial values, large RAMs are the PDK's SRAM models and the
-clock gate is the ``sg13g2_lgcp_1`` model. Every input is held at 0 while
-``rst_ni`` is low for 8 cycles from time 0. ``rst_ni`` is released at a falling
-clock edge, and the control outputs below are sampled at the next 20 falling
-edges. A bit that is x or z at any sample fails the check, and the check names
-it with the cycle of its first unknown value. The plusarg ``+SKIP_RESET`` keeps
-``rst_ni`` high from time 0, and the check must then fail on every control bit.
-The positions of the bits in the flat ports are read from the port types of
-``dj_pkg`` by a small Verilator program.
+The reset check (``gate-reset``) runs the whole netlist in Icarus with no
+initial values. The wrappers are compiled with ``SYNTHESIS`` defined, so small
+RAMs are flip-flop arrays without initial values, large RAMs are the PDK's SRAM
+models and the clock gate is the ``sg13g2_lgcp_1`` model. Every input is held at
+0 while ``rst_ni`` is low for 8 cycles from time 0, and ``rst_ni`` is released
+at a falling clock edge. Cycle 1 starts at the first rising edge after the
+release, and cycle 2, after the second, is the first cycle after reset. The
+control outputs below are sampled at the falling edge of cycles 1 to 60. The
+check fails when:
+
+* a control bit is x or z at any sample (the check names it with the cycle of its
+  first unknown value),
+* a READY or VALID output is not low in cycle 1, or ``irq_o`` is not low in any
+  cycle,
+* a write of a descriptor to SQ_PUSH and a read of ID, both offered in cycle 2,
+  are not both accepted in cycle 2, or their responses are not OKAY with the ID
+  value,
+* the LLR stream's TREADY is high in cycle 2, when the submission queue is still
+  empty, or the one-beat frame offered from cycle 2 is not taken,
+* the decoded stream does not deliver exactly one beat for the job, with zero
+  data, TLAST, the reject flag and the descriptor's tag (slot 0 holds no valid
+  bank after reset, so the job is a reject job).
+
+The same run with ``rst_ni`` held high from time 0 (``+SKIP_RESET``) must fail,
+and the step fails if it does not. The bit positions of the fields in the flat
+ports are read from the port types of ``dj_pkg`` by a small Verilator program.
 
 ========================= =================================
 Port                      Control bits
@@ -739,34 +771,7 @@ Port                      Control bits
 ``m_enc_o``               ``tvalid``
 ========================= =================================
 
-Icarus did not compile the whole p2 netlist within 6 GB (the compiler had
-reached 5.8 GB after 40 minutes), so the decoder
-datapath units (``dj_cnu``, ``dj_vnu``, ``dj_agen``, ``dj_shift`` and
-``dj_mexch``) are replaced in this step by modules that drive x on every output.
-The gate and UDP models never give a known output for an x input where a 0 or 1
-would give a different one, so an output that is known with these units driving
-x is known with the units in place. The behavioral RAM models fall outside this
-argument, because they hold their read data when an enable is x. The reverse does
-not hold, and a failure here must be rerun on the whole netlist before it is
-taken as a finding.
-
-The figures below were taken on an 8-core machine shared with other builds (load
-12 to 18), on the RTL before dj_beat_pack was added. The peak is that of the
-largest single process of the step.
-
-============== ============ =========== ==============================================
-Step           Wall time    Peak memory Result
-============== ============ =========== ==============================================
-``gate-synth`` 58 min       3.3 GB      PASS, 726,279 cells, no resized connection
-``gate-reset`` 9 to 12 min  2.1 GB      PASS, all 10 control bits known in all 20
-                                        cycles, and FAIL on all 10 with
-                                        ``+SKIP_RESET``
-``gate-test``  stopped      3.0 GB      stopped after 44 minutes with 5 of 36 unit
-                                        libraries built, ``dj_agen`` (43,384 cells)
-                                        in 5 minutes and ``dj_cnu`` (76,216 cells)
-                                        in 12 to 14 minutes each. The testbench build
-                                        and the run were not reached.
-============== ============ =========== ==============================================
+RESULTS
 
 Simulation performance
 ----------------------

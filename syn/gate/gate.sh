@@ -103,7 +103,6 @@ abc -liberty $stdcell -D $period_ps $dont_use
 setundef -zero
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 opt_clean -purge
-hierarchy -top dj_ldpc
 check -assert -mapped
 tee -o $build/cells.rpt stat -top dj_build_top
 write_verilog -noattr -noexpr -nohex -nodec $build/netlist_raw.v
