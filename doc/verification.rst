@@ -771,7 +771,31 @@ Port                      Control bits
 ``m_enc_o``               ``tvalid``
 ========================= =================================
 
-RESULTS
+The figures below come from one run of ``make gate`` on the landed RTL, on an
+8-core machine shared with other builds (load 8 to 15). The peak is that of the
+largest single process of the step.
+
+=========================== =========== =========== ============================================
+Step                        Wall time   Peak memory Result
+=========================== =========== =========== ============================================
+``gate-synth``              7 min 38 s  1.7 GB      PASS, 164,398 cells, no resized connection
+``gate-build``              6 min 29 s  2.7 GB      PASS
+``gate-test-clean``         2 s         38 MB       PASS, 2 frames, 615 cycles
+``gate-test-random``        2 s         38 MB       PASS, 24 frames (13 of them not decoded to
+                                                    a codeword), 1,205 cycles
+``gate-test-enc_loopback``  2 s         32 MB       PASS, 4 codewords encoded and decoded
+``gate-reset``              1 min 35 s  1.9 GB      PASS, all 10 control bits known in all 60
+                                                    cycles, AW, W and AR taken in cycle 2, the
+                                                    LLR beat in cycle 6 and the reject beat
+                                                    in cycle 10, and FAIL on all 10 bits with
+                                                    ``+SKIP_RESET``
+=========================== =========== =========== ============================================
+
+The whole target took 15 min 47 s. As a check that the netlist tests see the
+netlist, one XOR of ``dj_vnu_gate_0`` was turned into an AND in a copy of the
+flattened netlist. Test ``random`` failed on it (a wrong data bit in its third
+job), and test ``clean`` still passed, because its noiseless frames need no
+correction.
 
 Simulation performance
 ----------------------
