@@ -677,13 +677,13 @@ step fails the target, as does a missing tool, file or log line.
 The gate build (``DJ_CFG_GATE``) has 32 lanes, 2 partitions, 5-bit messages,
 at most 3 block rows and 8 block columns, and the queues, buffers and code slots
 of the shipped build. It loads the project's code ``s4`` (Z = 31, Nb = 4,
-Mb = 3), which the testbench picks on any build with fewer than 32 block
-columns. The shipped build (1.47 million cells) and p2 (726,279 cells) are far
+Mb = 3), which the testbench picks on a build with fewer than 32 block columns
+and fewer than 6 block rows (``s8`` with 6 rows). The shipped build (1.47 million cells) and p2 (726,279 cells) are far
 too large for one simulation job on the project's machines, and with 6 block
 rows the gate build gave 268,588 cells, and its Verilator build (with one module
-instance per cell) was stopped by the machine running out of memory. The datapath of the gate build is the one
-of the shipped build with fewer lanes and rows, so the message width, the
-partition exchange, the encoder and every control unit are the same logic.
+instance per cell) was stopped by the machine running out of memory. The gate build is the same RTL as the
+shipped build with the same message width and every unit present, only with
+fewer lanes, partitions and rows.
 
 The model writes the 14 generator words per row of the largest build. The
 testbench leaves out the words past the generator width of the build
