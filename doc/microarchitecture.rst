@@ -288,8 +288,11 @@ Codeword flow
 ~~~~~~~~~~~~~
 
 1. dj_enc_in opens a codeword on a start beat naming a valid slot, binds the
-   slot's active bank (``acquire_o``) and registers the code shape. Its gearbox
-   cuts the information bits into block columns, one column per cycle, with the
+   slot's active bank (``acquire_o``) and registers the code shape. The binding
+   and a length error leave dj_enc_in from flops one cycle after their beat,
+   because both are decoded from the input beat and would otherwise reach
+   dj_codetab and dj_regs late in the cycle. The gearbox cuts the information
+   bits into block columns, one column per cycle, with the
    shortened lanes zero, and writes each column both into the engines' staging
    register and into the information RAM of dj_enc_out. The trailing ``|F|``
    bits are kept as the user's bits for the positions F. The record is handed

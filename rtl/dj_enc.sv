@@ -144,9 +144,18 @@ module dj_enc
       s_enc_i.tvalid && !s_enc_ready_o |=> $stable(s_enc_i));
   // verilog_format: on
 
+  // slot state seen by the start beat, one cycle before its binding
+  logic start_valid_q;
+  logic start_active_q;
+
+  always_ff @(posedge clk_i) begin
+    start_valid_q  <= valid_i[s_enc_i.tuser.code];
+    start_active_q <= active_i[s_enc_i.tuser.code];
+  end
+
   acquire_valid_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acquire_o |-> valid_i[acquire_code_o] && active_i[acquire_code_o] == acquire_bank_o);
+      acquire_o |-> start_valid_q && start_active_q == acquire_bank_o);
 
   quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !s_enc_ready_o && !m_enc_o.tvalid);

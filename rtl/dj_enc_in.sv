@@ -127,6 +127,8 @@ module dj_enc_in
   logic                   handoff;
   logic                   short_err;
   logic                   long_err;
+  logic                   acquire_q;
+  logic                   len_event_q;
 
   // gearbox state of the next cycle
   logic                   last_col;
@@ -277,7 +279,11 @@ module dj_enc_in
       len_err_q    <= 1'b0;
       buffer_q     <= '0;
       word_valid_q <= 1'b0;
+      acquire_q    <= 1'b0;
+      len_event_q  <= 1'b0;
     end else begin
+      acquire_q   <= open_word;
+      len_event_q <= short_err || long_err;
       if (word_ready_i) begin
         word_valid_q <= 1'b0;
       end
@@ -388,12 +394,15 @@ module dj_enc_in
   end
 
   assign word_valid_o = word_valid_q;
-  assign acquire_o = open_word;
-  assign acquire_code_o = new_slot;
-  assign acquire_bank_o = new_bank;
+  // The bank is bound from flops one cycle after the start beat. A commit in the start beat's
+  // cycle makes that bank the shadow, but its write response keeps the next table write out
+  // for two more cycles, so the reference count is up before a write can be checked against it.
+  assign acquire_o = acquire_q;
+  assign acquire_code_o = word_q.code;
+  assign acquire_bank_o = word_q.bank;
   assign stray_err_o = stray;
   assign code_err_o = open_bad;
-  assign len_err_o = short_err || long_err;
+  assign len_err_o = len_event_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -430,6 +439,15 @@ module dj_enc_in
 
   handoff_after_last_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> !take_col);
+
+  // verilog_format: off
+  acquire_after_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_word |=> acquire_o
+      && acquire_code_o == $past(new_slot) && acquire_bank_o == $past(new_bank));
+  // verilog_format: on
+
+  acquire_only_after_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_o |-> $past(open_word));
 
   open_only_with_stage_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_word |-> !word_valid_q);
