@@ -58,6 +58,15 @@ validation, a multiply and a set of compares behind a 16-way bank select, is
 registered in that cycle, because in one cycle with dj_regs' address decode and
 response logic it left only 0.22 ns of slack before layout.
 
+Register reads
+--------------
+
+dj_regs samples a read in the cycle its AR transfer is accepted and raises
+RVALID in the next cycle. A statistics counter is selected by dj_stats and
+registered there in the same cycle, and its RVALID rises one cycle later,
+because the path from the AR address through dj_stats and back into dj_regs
+left under 0.1 ns of slack in each unit when the units were synthesized apart.
+
 Job flow
 --------
 

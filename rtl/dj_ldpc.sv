@@ -60,6 +60,7 @@ module dj_ldpc
   dj_code_t                    code         [CODES][2];
   logic     [     ERR_W-1:0]   err_event;
   logic                        stats_clear;
+  logic                        stats_rd;
   logic     [AXIL_ADDR_W-1:0]  stats_addr;
   logic     [AXIL_DATA_W-1:0]  stats_rdata;
   logic                        idle;
@@ -196,6 +197,7 @@ module dj_ldpc
       .err_event_i    (err_event),
       .idle_i         (idle),
       .stats_clear_o  (stats_clear),
+      .stats_rd_o     (stats_rd),
       .stats_addr_o   (stats_addr),
       .stats_rdata_i  (stats_rdata)
   );
@@ -280,6 +282,7 @@ module dj_ldpc
       .stat_valid_i(stat_valid),
       .stat_i      (stat),
       .clear_i     (stats_clear),
+      .rd_en_i     (stats_rd),
       .rd_addr_i   (stats_addr),
       .rd_data_o   (stats_rdata)
   );

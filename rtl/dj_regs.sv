@@ -28,6 +28,7 @@ module dj_regs
     input  logic        [      ERR_W-1:0] err_event_i,
     input  logic                          idle_i,
     output logic                          stats_clear_o,
+    output logic                          stats_rd_o,
     output logic        [AXIL_ADDR_W-1:0] stats_addr_o,
     input  logic        [AXIL_DATA_W-1:0] stats_rdata_i
 );
@@ -76,6 +77,8 @@ module dj_regs
   logic          [     DATA_W-1:0] r_data_q;
   logic          [     DATA_W-1:0] rd_value;
   logic                            rd_error;
+  logic                            rd_stat;
+  logic                            rd_stat_q;
 
   // register state
   logic          [      ERR_W-1:0] err_q;
@@ -239,8 +242,11 @@ module dj_regs
   assign irq_o = irq_q;
   assign iter_limit_o = iter_limit_q;
 
-  // read channel: the value is sampled in the cycle AR is accepted
+  // Read channel. Every value is sampled in the cycle AR is accepted. A statistics read is
+  // answered one cycle later from the dj_stats read register, so that no path runs from the
+  // bus through both units and back in one cycle.
   assign ar_take = axil_req_i.ar_valid && axil_rsp_o.ar_ready;
+  assign stats_rd_o = ar_take;
   assign stats_addr_o = axil_req_i.ar.addr;
 
   function automatic logic is_stat_addr(input logic [AXIL_ADDR_W-1:0] addr);
@@ -254,6 +260,7 @@ module dj_regs
   always_comb begin
     rd_value = '0;
     rd_error = 1'b0;
+    rd_stat  = 1'b0;
     unique case (axil_req_i.ar.addr)
       REG_ID: rd_value = DJ_ID;
       REG_BUILD: rd_value = BUILD_VALUE;
@@ -280,7 +287,7 @@ module dj_regs
       REG_CTRL, REG_SQ_PUSH, REG_CQ_POP, REG_TAB_DATA, REG_TAB_COMMIT: ;
       default: begin
         if (is_stat_addr(axil_req_i.ar.addr)) begin
-          rd_value = stats_rdata_i;
+          rd_stat = 1'b1;
         end else begin
           rd_error = 1'b1;
         end
@@ -293,11 +300,17 @@ module dj_regs
       r_valid_q <= 1'b0;
       r_resp_q  <= RESP_OKAY;
       r_data_q  <= '0;
+      rd_stat_q <= 1'b0;
     end else begin
       if (ar_take) begin
-        r_valid_q <= 1'b1;
+        r_valid_q <= !rd_stat;
         r_resp_q  <= rd_error ? RESP_SLVERR : RESP_OKAY;
         r_data_q  <= rd_value;
+        rd_stat_q <= rd_stat;
+      end else if (rd_stat_q) begin
+        r_valid_q <= 1'b1;
+        r_data_q  <= stats_rdata_i;
+        rd_stat_q <= 1'b0;
       end else if (axil_req_i.r_ready) begin
         r_valid_q <= 1'b0;
       end
@@ -312,7 +325,7 @@ module dj_regs
     axil_rsp_o.w_ready  = rst_ni && !w_held_q && !b_valid_q;
     axil_rsp_o.b_valid  = b_valid_q;
     axil_rsp_o.b_resp   = b_resp_q;
-    axil_rsp_o.ar_ready = rst_ni && (!r_valid_q || axil_req_i.r_ready);
+    axil_rsp_o.ar_ready = rst_ni && !rd_stat_q && (!r_valid_q || axil_req_i.r_ready);
     axil_rsp_o.r_valid  = r_valid_q;
     axil_rsp_o.r_data   = r_data_q;
     axil_rsp_o.r_resp   = r_resp_q;
@@ -355,6 +368,10 @@ module dj_regs
       !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready && !axil_rsp_o.ar_ready
       && !axil_rsp_o.b_valid && !axil_rsp_o.r_valid && !irq_o);
   // verilog_format: on
+
+  stat_read_answered_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_stat_q |-> !axil_rsp_o.ar_ready && !axil_rsp_o.r_valid ##1 axil_rsp_o.r_valid);
 
   one_write_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

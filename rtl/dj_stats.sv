@@ -14,6 +14,7 @@ module dj_stats
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on UNUSEDPARAM */
     input  logic                      clear_i,
+    input  logic                      rd_en_i,
     input  logic    [AXIL_ADDR_W-1:0] rd_addr_i,
     output logic    [AXIL_DATA_W-1:0] rd_data_o
 );
@@ -38,6 +39,8 @@ module dj_stats
   logic     [  COUNT_W:0] corrected_sum;
   logic                   stat_valid_q;
   counted_t               stat_q;
+  logic     [COUNT_W-1:0] rd_value;
+  logic     [COUNT_W-1:0] rd_data_q;
 
   function automatic logic [COUNT_W-1:0] bump(input logic [COUNT_W-1:0] count);
     return (count == COUNT_MAX) ? count : count + 1'b1;
@@ -98,23 +101,31 @@ module dj_stats
     end
   end
 
-  // read port
+  // read port, registered in the cycle the read is accepted
   always_comb begin
-    rd_data_o = '0;
+    rd_value = '0;
     unique case (rd_addr_i)
-      REG_STAT_FRAMES: rd_data_o = frames_q;
-      REG_STAT_FAILS: rd_data_o = fails_q;
-      REG_STAT_REJECTS: rd_data_o = rejects_q;
-      REG_STAT_CORRECTED: rd_data_o = corrected_q;
+      REG_STAT_FRAMES: rd_value = frames_q;
+      REG_STAT_FAILS: rd_value = fails_q;
+      REG_STAT_REJECTS: rd_value = rejects_q;
+      REG_STAT_CORRECTED: rd_value = corrected_q;
       default: begin
         for (int unsigned bin = 0; bin < HIST_BINS; bin++) begin
           if (rd_addr_i == REG_STAT_HIST + AXIL_ADDR_W'(bin * WORD_BYTES)) begin
-            rd_data_o = hist_q[bin];
+            rd_value = hist_q[bin];
           end
         end
       end
     endcase
   end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      rd_data_q <= rd_value;
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
 
 `ifndef SYNTHESIS
   initial assert (HIST_BINS == (1 << ITER_W));
