@@ -181,6 +181,13 @@ shifts                        dj_codetab 288 x 168    every column              
 edge signs                    dj_cnu     36 x 480     enabled and not on the first pass    negation of α
 ============================= ========== ============ ==================================== =========================================
 
+The LLR buffer keeps column slot ``s`` of buffer ``b`` at ``16·b + s`` for
+``s < 16`` and at ``48 + 2·b + (s - 16)`` otherwise (``32·b + s`` and
+``96 + 4·b + (s - 32)`` with 2 partitions), so the read address is a bit
+multiplex of ``llr_rd_buf_i`` and ``llr_rd_col_i`` rather than a multiply and
+an add, because the address must reach the macros in the issue cycle and a
+plain power-of-two stride would double the depth into a 256-word macro.
+
 Issue rules
 -----------
 

@@ -41,6 +41,11 @@ module dj_llrin
   localparam int unsigned TOTAL_W = NSHORT_W + 1;
   localparam int unsigned RECORD_W = $clog2(BUFS + 1);
 
+  // RAM layout of the column slots of a buffer
+  localparam int unsigned LOW_W = dj_idx_w(CFG) - 1;
+  localparam int unsigned EXTRA = SLOTS - (1 << LOW_W);
+  localparam int unsigned EXTRA_W = dj_clog2(EXTRA);
+
   // a column takes up to LANES entries and a beat adds BEAT. Room for LANES - 1 entries plus
   // two beats keeps a beat coming every cycle whenever a column takes BEAT or more.
   localparam int unsigned CAP = LANES + 2 * BEAT;
@@ -112,7 +117,7 @@ module dj_llrin
   logic                      ctx_valid_q;
   dj_job_t                   ctx_job_q;
   logic      [LLR_BUF_W-1:0] ctx_buf_q;
-  logic      [   ADDR_W-1:0] ctx_base_q;
+  logic      [LLR_BUF_W-1:0] ctx_ram_buf_q;
   logic      [      Z_W-1:0] ctx_z_q;
   logic      [      Z_W-1:0] ctx_zq_q;
   logic      [     NB_W-1:0] ctx_nb_q;
@@ -450,10 +455,21 @@ module dj_llrin
     end
   end
 
+  // The read address must reach the macros in the issue cycle, so it is a bit multiplex and
+  // not buffer times SLOTS plus slot. Slots below 2^LOW_W sit at {buffer, slot}, and the
+  // rest of every buffer sits in the range of the unused buffer number BUFS.
+  function automatic logic [ADDR_W-1:0] llr_addr(input logic [LLR_BUF_W-1:0] buffer,
+                                                 input logic [COL_W-1:0] slot);
+    if (slot[LOW_W]) begin
+      return ADDR_W'(BUFS << LOW_W) | (ADDR_W'(buffer) << EXTRA_W) | ADDR_W'(slot[EXTRA_W-1:0]);
+    end
+    return ADDR_W'({buffer, slot[LOW_W-1:0]});
+  endfunction
+
   assign write      = pop;
   assign write_part = col_index_q[PART_W-1:0];
-  assign write_addr = ctx_base_q + ADDR_W'(col_index_q >> PART_W);
-  assign read_addr  = ADDR_W'(llr_rd_buf_i) * ADDR_W'(SLOTS) + ADDR_W'(llr_rd_col_i);
+  assign write_addr = llr_addr(ctx_ram_buf_q, COL_W'(col_index_q >> PART_W));
+  assign read_addr  = llr_addr(llr_rd_buf_i, llr_rd_col_i);
 
   for (genvar part = 0; part < PARTS; part++) begin : g_ram
     dj_ram_1r1w #(
@@ -515,7 +531,7 @@ module dj_llrin
       ctx_valid_q      <= 1'b0;
       ctx_job_q        <= '0;
       ctx_buf_q        <= '0;
-      ctx_base_q       <= '0;
+      ctx_ram_buf_q    <= '0;
       ctx_z_q          <= '0;
       ctx_zq_q         <= '0;
       ctx_nb_q         <= '0;
@@ -530,7 +546,7 @@ module dj_llrin
         ctx_valid_q      <= 1'b1;
         ctx_job_q        <= b_job_q;
         ctx_buf_q        <= b_job_q.reject ? '0 : buf_pick;
-        ctx_base_q       <= ADDR_W'(buf_pick) * ADDR_W'(SLOTS);
+        ctx_ram_buf_q    <= buf_pick;
         ctx_z_q          <= b_z_q;
         ctx_zq_q         <= b_zq_q;
         ctx_nb_q         <= b_nb_q;
@@ -598,6 +614,11 @@ module dj_llrin
   assign idle_o      = !ctx_valid_q && !frame_valid_o;
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (BUFS < (1 << LLR_BUF_W) && EXTRA > 0 && (BUFS << EXTRA_W) <= (1 << LOW_W));
+    assert ((BUFS << LOW_W) + ((BUFS - 1) << EXTRA_W) + EXTRA <= DEPTH);
+  end
+
   logic [NB_W:0] words_q;
   logic [1:0] open_jobs_q;
 
