@@ -58,6 +58,15 @@ validation, a multiply and a set of compares behind a 16-way bank select, is
 registered in that cycle, because in one cycle with dj_regs' address decode and
 response logic it left only 0.22 ns of slack before layout.
 
+Register reads
+--------------
+
+dj_regs samples a read in the cycle its AR transfer is accepted and raises
+RVALID in the next cycle. A statistics counter is selected by dj_stats and
+registered there in the same cycle, and its RVALID rises one cycle later,
+because the path from the AR address through dj_stats and back into dj_regs
+left under 0.1 ns of slack in each unit when the units were synthesized apart.
+
 Job flow
 --------
 
@@ -171,6 +180,13 @@ shifts                        dj_codetab 288 x 168    every column              
                                                                                            ``s`` carried on to stage B
 edge signs                    dj_cnu     36 x 480     enabled and not on the first pass    negation of α
 ============================= ========== ============ ==================================== =========================================
+
+The LLR buffer keeps column slot ``s`` of buffer ``b`` at ``16·b + s`` for
+``s < 16`` and at ``48 + 2·b + (s - 16)`` otherwise (``32·b + s`` and
+``96 + 4·b + (s - 32)`` with 2 partitions), so the read address is a bit
+multiplex of ``llr_rd_buf_i`` and ``llr_rd_col_i`` rather than a multiply and
+an add, because the address must reach the macros in the issue cycle and a
+plain power-of-two stride would double the depth into a 256-word macro.
 
 Issue rules
 -----------
@@ -288,8 +304,11 @@ Codeword flow
 ~~~~~~~~~~~~~
 
 1. dj_enc_in opens a codeword on a start beat naming a valid slot, binds the
-   slot's active bank (``acquire_o``) and registers the code shape. Its gearbox
-   cuts the information bits into block columns, one column per cycle, with the
+   slot's active bank (``acquire_o``) and registers the code shape. The binding
+   and a length error leave dj_enc_in from flops one cycle after their beat,
+   because both are decoded from the input beat and would otherwise reach
+   dj_codetab and dj_regs late in the cycle. The gearbox cuts the information
+   bits into block columns, one column per cycle, with the
    shortened lanes zero, and writes each column both into the engines' staging
    register and into the information RAM of dj_enc_out. The trailing ``|F|``
    bits are kept as the user's bits for the positions F. The record is handed
