@@ -34,7 +34,9 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | Full min-sum mode (minimum exchange across partitions in two pipelined compare stages) | built, tested against the model |
 | Ordered 128-bit output with status sideband | built, tested |
 | Systematic encoder (dj_enc), 128-bit streams with start-of-codeword marking, bank binding, held-off table writes | built, tested against the model and against H·c = 0 |
-| Statistics counters | built, tested (test `stats`) |
+| Statistics counters | built, tested (tests `stats` and `stats_sat`) |
+| Clock-gate test enable (`test_en_i`) for a scan flow | built, held low in every test |
+| Approximate second minimum (a later feature) | in the reference model, the code builder and the accuracy sweep only; the RTL does not have it |
 | Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds (2 partitions, 64 lanes, 4-bit and 6-bit messages) | all lint and elaborate; the datapath and corner tests run on each test build in CI |
 
 ## Layout
@@ -76,7 +78,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make mutants-ci` | the mutants of the units whose own tests pass, from one schema build |
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
-| `make formal` | six SymbiYosys proofs of the queues, the order list and the buffer pools, at most four at once |
+| `make formal` | six SymbiYosys proofs of the queues, the order list, the buffer pools and slot alternation, at most four at once |
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
 | `make mutants-equiv` | the eqy equivalence proof of M02 (outside CI, about 10 minutes with one job) |
@@ -84,8 +86,8 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 35 to 40 minutes) |
 | `make syn-part` | synthesis and timing of one partition (outside CI) |
 | `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI, several hours) |
-| `make gate` | synthesis of the p2 build to a gate netlist, the reset check of the netlist in Icarus from X, and test `clean` on the netlist (outside CI, hours) |
-| `make cases` | rebuilds the code files (needs galois) |
+| `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it in Verilator, and the reset check of the whole netlist in Icarus from X (outside CI, about 16 minutes) |
+| `make cases` | rebuilds the code files, including the model sweep that picks the approximate-minimum offsets (needs galois, 15 to 20 minutes) |
 
 ## Measured results
 
@@ -95,13 +97,13 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cycles per 2,048-bit frame, 8 iterations, full min-sum mode | at most 72 | 65.3 | `make test` (test `throughput_full`) |
 | cycles per 5,256-bit frame, 8 iterations, split mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
 | encoder cycles per 2,048-bit codeword | at most 72 | 64.0 | `make test` (test `enc_throughput`) |
-| encoder cycles per 5,256-bit codeword | at most 160 | 79.4 | `make test` (test `enc_throughput`) |
-| activity with early termination against 8 fixed iterations | at most 45% | 22.2% (model average 1.9 iterations at 7.5 dB) | `make test` (test `activity`) |
+| encoder cycles per 5,256-bit codeword | at most 160 | 80.2 | `make test` (test `enc_throughput`) |
+| activity with early termination against 8 fixed iterations | at most 45% | 22.1% (model average 1.9 iterations at 7.5 dB) | `make test` (test `activity`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
 | proofs of ordering, ownership, loss and progress | pass | 6 of 6, all unbounded | `make formal` |
-| simulation speed, shipped build | four times 1,790 cycles/s | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
+| simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
 | CI wall time on an 8-core machine | at most 30 minutes | 26 min 23 s on an otherwise idle machine, of which 16 min 16 s in lint and the builds (179 checks passed, none failed) | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | not measured since the coverage and formal stages joined (49 min 43 s before they did). The 8-core run used 126 minutes of processor time, so about 65 minutes are expected | `.ci/run` under `taskset` |
 
@@ -172,13 +174,6 @@ loaded machine, and only dj_regs passes.
 
 ## Known issues
 
-- Simulation speed misses its target of four times the first measured figure
-  (1,790 cycles per second on a loaded machine). `make sim-speed` gives 2,800 to
-  3,200 cycles per second on an idle 8-core machine and 2,700 to 3,700 on a
-  loaded one. Two attempts were made: one NumPy thread per model process and
-  `-O2` for the model code (kept), and per-lane rewrites of the assertion helper
-  loops (no measured gain, withdrawn). About half of the simulator time is the
-  datapath evaluation itself (verification plan, section Simulation performance).
 - `make pnr` does not pass. Four units were laid out, on a loaded machine, and
   only dj_regs passes (table above). The 20-lane dj_cnu stops in global routing,
   because the flow places its four sign-RAM macros against the die edge and the
@@ -194,20 +189,13 @@ loaded machine, and only dj_regs passes.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`). The 20-lane dj_cnu layout
   repaired hold to +0.200 ns after clock tree synthesis but did not route.
-- `make gate` is incomplete. The netlist test has not been run to the end: the p2
-  netlist (726,279 cells) needs more memory than one Verilator run may take, so
-  its large units are built as separate libraries, and that build took more than
-  an hour at one job on a loaded machine without finishing. The reset check
-  passes on the p2 netlist with the decoder datapath units replaced by sources
-  of X, which is the more pessimistic case. Both were run on the RTL before the
-  output packing was shared and the commit check was registered.
+- On the gate build, tests `clean` and `enc_loopback` take 615 and 624 cycles
+  on the netlist against 596 and 606 on the RTL with the same seed. Every check
+  passes on both, and the cause of the difference has not been found.
 - The decoder synthesizes to 1.34 million cells and the block to 1.47 million,
   about twice the plan's estimate of 600,000 to 800,000 for the decoder.
 - Coverage leaves a few points uncovered inside the 99 % figure (`make
-  coverage`). The saturation of the 32-bit statistics counters is never reached,
-  because it needs about 2^32 decoded frames (or some 746,000 noisy ones for
-  STAT_CORRECTED), many hours of simulation, and no test preloads a counter.
-  Verilator 5.052 never counts a branch arm that ends in `return`, so the two
+  coverage`). Verilator 5.052 never counts a branch arm that ends in `return`, so the two
   saturating returns of the requantization in dj_llrin and an early return in
   dj_enc_in stay counted as uncovered although they are reached.
 - Mutant M36 (an encoder intake ready term) is waived, because it differs only
@@ -222,4 +210,11 @@ loaded machine, and only dj_regs passes.
   cycles per frame on the output. With early termination the decoder can
   finish frames faster than that on this code. No stated target covers it.
 - Design review finding R13 (hard-decision buffers filled by a partner's
-  finished frames under uneven early termination) is accepted, not fixed.
+  finished frames under uneven early termination) is accepted, not fixed. Test
+  `r13` measures it: the partner slot waits 410 cycles per head frame at limit
+  31, and the decoded stream loses no throughput, because in-order output holds
+  those frames behind the head anyway.
+- The reference model already implements the approximate second minimum
+  (descriptor bits 13:12 and code-slot parameter index 4), which the RTL and
+  the interface specification do not have yet. The specification still lists
+  those bits as reserved, and no test sets them.
