@@ -16,6 +16,10 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Synthesis puts a buffer on every pass-through wire (about 36,000 of the 86,500 cells of
+# the 10-lane partition). They are removed before placement, and repair buffers only the
+# nets that need it.
+export REMOVE_ABC_BUFFERS = 1
 
 # SRAM macros the RAM wrappers can instantiate
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -43,11 +47,16 @@ export CORE_UTILIZATION = 35
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
 export CORE_MARGIN = 25
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# pins on the top and bottom edges, macros fenced away from both
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
+export MACRO_PLACE_HALO = 30 30
 
 # repair
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(PNR_DIR)/reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl

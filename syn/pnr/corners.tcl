@@ -1,18 +1,26 @@
-# worst slack per corner and check type, on the extracted parasitics of the final report
+# worst slack and timed endpoints per check and corner, on the extracted parasitics
+set checks {
+  setup    max {clk {gated clock}}
+  hold     min {clk {gated clock}}
+  recovery max asynchronous
+  removal  min asynchronous
+}
+
 set report_file $::env(REPORTS_DIR)/6_corners.rpt
 set channel [open $report_file w]
 foreach corner {slow fast} {
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
+  foreach {check delay groups} $checks {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $groups \
+      -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1]
     if {[llength $paths] == 0} {
-      puts $channel "$check $corner none"
+      puts $channel "$check $corner 0.000 0 none none"
       continue
     }
     set path [lindex $paths 0]
     set slack [format "%.3f" [get_property $path slack]]
     set from [get_full_name [get_property $path startpoint]]
     set to [get_full_name [get_property $path endpoint]]
-    puts $channel "$check $corner $slack $from $to"
+    puts $channel "$check $corner $slack [llength $paths] $from $to"
   }
 }
 close $channel
@@ -22,3 +30,7 @@ report_checks -path_delay max -corner slow -slack_max 0 -group_path_count 20 -en
   -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_setup_slow.rpt
 report_checks -path_delay min -corner fast -slack_max 0 -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_hold_fast.rpt
+report_checks -path_delay max -corner slow -path_group asynchronous -group_path_count 5 \
+  -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_recovery_slow.rpt
+report_checks -path_delay min -corner fast -path_group asynchronous -group_path_count 5 \
+  -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_removal_fast.rpt

@@ -10,7 +10,10 @@ package dj_pnr_pkg;
     return cfg;
   endfunction
 
+  localparam dj_cfg_t DJ_CFG_L10 = shipped_with_lanes(10);
+  localparam dj_cfg_t DJ_CFG_L16 = shipped_with_lanes(16);
   localparam dj_cfg_t DJ_CFG_L20 = shipped_with_lanes(20);
+  localparam dj_cfg_t DJ_CFG_L24 = shipped_with_lanes(24);
   localparam dj_cfg_t DJ_CFG_L40 = shipped_with_lanes(40);
 
 endpackage

@@ -5,33 +5,213 @@ create_clock -name clk -period $clk_period $clk_port
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
-set reset_port [get_ports -quiet rst_ni]
-set data_inputs [delete_from_list [all_inputs] [concat $clk_port $reset_port]]
-set data_outputs [all_outputs]
+if {[info exists ::env(DESIGN_NAME)]} {
+  set unit $::env(DESIGN_NAME)
+} else {
+  set unit [get_name [current_design]]
+}
 
-# ports between units face flops of the neighbouring unit
-set_input_delay -clock clk -max 2.0 $data_inputs
-set_input_delay -clock clk -min 0.2 $data_inputs
-set_output_delay -clock clk -max 2.0 $data_outputs
-set_output_delay -clock clk -min 0.0 $data_outputs
+# A net between units is cut at both ends. Its deadline is the time after the clock edge
+# by which the sender drives its port. The sender sees the rest of the period as output
+# delay and every receiver sees the deadline plus the top-level wire as input delay, so
+# the two units and the wire share one period.
+set wire 1.0
 
-# ports that are also block ports keep the block budget
-set_input_delay -clock clk -max 4.0 [get_ports -quiet axil_req_i*]
-set_input_delay -clock clk -max 2.5 [get_ports -quiet {s_llr_i* s_enc_i*}]
-set_input_delay -clock clk -max 5.0 [get_ports -quiet {m_out_ready_i m_enc_ready_i}]
-set_output_delay -clock clk -max 4.0 [get_ports -quiet {axil_rsp_o* s_llr_ready_o s_enc_ready_o}]
-set_output_delay -clock clk -max 2.5 [get_ports -quiet {m_out_o* m_enc_o* irq_o}]
-set_input_delay -clock clk -min 0.3 [get_ports -quiet {axil_req_i* s_llr_i* s_enc_i*}]
-set_input_delay -clock clk -min 0.3 [get_ports -quiet {m_out_ready_i m_enc_ready_i}]
+# deadline classes, from the logic each sender has after its flops in synthesis
+set flop 1.5
+set logic 3.0
+set late 4.5
 
-# The table request runs from the dj_regs address flops through the dj_codetab request
-# check and back to ERR_STATUS in one cycle. Its 10.167 ns after uncertainty are split
-# into 2.8 ns in dj_regs up to the request ports, 4.2 ns for the check in dj_codetab and
-# 3.167 ns from the response ports to the dj_regs flops.
-set_output_delay -clock clk -max 7.367 [get_ports -quiet {tab_req_valid_o tab_req_o*}]
-set_input_delay -clock clk -max 7.0 [get_ports -quiet {tab_req_ready_i tab_rsp_err_i}]
-set_input_delay -clock clk -max 2.8 [get_ports -quiet {tab_req_valid_i tab_req_i*}]
-set_output_delay -clock clk -max 3.167 [get_ports -quiet {tab_req_ready_o tab_rsp_err_o}]
+# The minimum delays keep the same split for hold. A sender holds its port 0.1 ns past
+# the edge and a receiver counts on no more.
+set hold_edge 0.1
+
+# Each entry gives the deadline, the sending ports and the receiving ports as unit and
+# port pairs. A port in several entries takes the earliest deadline as sender and the
+# latest as receiver. A number instead of a class is a path that passes through the
+# sender from one of its inputs, so it is that input's arrival plus its logic there.
+set nets [subst {
+  $flop  {dj_regs sq_desc_o dj_regs iter_limit_o}  {dj_jobq desc_i dj_jobq iter_limit_i}
+  $logic {dj_jobq full_o}  {dj_regs sq_full_i}
+  4.9    {dj_regs sq_push_o}  {dj_jobq push_i}
+  $flop  {dj_jobq sq_count_o dj_jobq cq_count_o}  {dj_regs sq_count_i dj_regs cq_count_i dj_regs idle_i}
+  $logic {dj_jobq cq_head_o}  {dj_regs cq_head_i}
+  4.0    {dj_regs cq_pop_o}  {dj_jobq cq_pop_i}
+  6.7    {dj_jobq acquire_o dj_jobq acquire_code_o dj_jobq acquire_bank_o dj_jobq reject_o}
+         {dj_codetab acquire_i dj_codetab acquire_code_i dj_codetab acquire_bank_i dj_regs err_event_i}
+  $logic {dj_jobq job_valid_o dj_jobq job_o}  {dj_llrin job_valid_i dj_llrin job_i}
+  $logic {dj_jobq cq_full_o}  {dj_out cq_full_i}
+
+  $logic {dj_regs tab_req_valid_o dj_regs tab_req_o}  {dj_codetab tab_req_valid_i dj_codetab tab_req_i}
+  6.5    {dj_codetab tab_req_ready_o dj_codetab tab_rsp_err_o}  {dj_regs tab_req_ready_i dj_regs tab_rsp_err_i}
+  6.5    {dj_codetab enc_hold_o}  {dj_enc hold_i}
+  $flop  {dj_codetab valid_o dj_codetab active_o}
+         {dj_regs tab_valid_i dj_regs tab_active_i dj_jobq tab_valid_i dj_jobq tab_active_i dj_enc valid_i dj_enc active_i}
+  $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
+  $flop  {dj_codetab code_o}  {dj_jobq code_i dj_llrin code_i dj_sched code_i dj_out code_i dj_enc code_i}
+  $flop  {dj_codetab shift_rd_data_o}  {dj_part shift_i}
+  $flop  {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
+
+  $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
+  4.5    {dj_regs stats_addr_o}  {dj_stats rd_addr_i}
+  8.5    {dj_stats rd_data_o}  {dj_regs stats_rdata_i}
+
+  $flop  {dj_llrin len_err_o dj_llrin stray_err_o}  {dj_regs err_event_i}
+  $logic {dj_llrin idle_o dj_out idle_o}  {dj_regs idle_i}
+  4.0    {dj_llrin job_ready_o}  {dj_jobq job_ready_i}
+  $logic {dj_llrin frame_valid_o}  {dj_sched frame_valid_i}
+  $flop  {dj_llrin frame_o}  {dj_sched frame_i}
+  $flop  {dj_llrin llr_rd_data_o}  {dj_part llr_i}
+
+  $flop  {dj_sched issue_o}
+         {dj_codetab shift_rd_en_i dj_codetab shift_rd_code_i dj_codetab shift_rd_bank_i dj_codetab shift_rd_col_i
+          dj_llrin llr_rd_en_i dj_llrin llr_rd_buf_i dj_llrin llr_rd_col_i dj_part issue_i}
+  $flop  {dj_sched part_en_o}  {dj_part en_i dj_llrin llr_rd_en_i}
+  $flop  {dj_sched short_lanes_o}  {dj_part short_lanes_i}
+  $flop  {dj_sched llr_free_o dj_sched llr_free_buf_o}  {dj_llrin llr_free_i dj_llrin llr_free_buf_i}
+  $flop  {dj_sched done_valid_o dj_sched done_o}  {dj_out done_valid_i dj_out done_i}
+  5.0    {dj_sched adm_valid_o dj_sched adm_o}  {dj_out adm_valid_i dj_out adm_i}
+  5.5    {dj_sched frame_ready_o}  {dj_llrin frame_ready_i}
+  5.0    {dj_sched idle_o}  {dj_regs idle_i}
+
+  $flop  {dj_part hd_we_o dj_part hd_buf_o dj_part hd_col_o dj_part hd_data_o}
+         {dj_out hd_we_i dj_out hd_buf_i dj_out hd_col_i dj_out hd_data_i}
+  $flop  {dj_part flip_slot_o dj_part flip_last_o}  {dj_synd flip_slot_i dj_synd flip_last_i}
+  $logic {dj_part flip_valid_o}  {dj_synd flip_valid_i}
+  $late  {dj_part flip_o}  {dj_synd flip_i}
+  $flop  {dj_part x_valid_o}  {dj_mexch x_valid_i dj_synd x_valid_i}
+  $flop  {dj_part x_slot_o}  {dj_synd x_slot_i}
+  $flop  {dj_part x_full_o}  {dj_mexch x_full_i}
+  $logic {dj_part sign_o dj_part parity_o}  {dj_synd sign_i dj_synd parity_i}
+  $logic {dj_part min1_o dj_part min2_o}  {dj_mexch min1_i dj_mexch min2_i}
+  $flop  {dj_mexch min1_o dj_mexch min2_o dj_mexch owner_o}
+         {dj_part merge_min1_i dj_part merge_min2_i dj_part merge_owner_i}
+  5.5    {dj_synd sign_o}  {dj_part sign_i}
+  $flop  {dj_synd result_valid_o dj_synd result_slot_o dj_synd result_ok_o dj_synd result_flips_o}
+         {dj_sched synd_valid_i dj_sched synd_slot_i dj_sched synd_ok_i dj_sched synd_flips_i}
+
+  $logic {dj_out adm_ready_o}  {dj_sched adm_ready_i}
+  6.5    {dj_out hd_free_o}  {dj_sched hd_free_i}
+  $late  {dj_out hd_free_buf_o}  {dj_sched hd_free_buf_i}
+  6.5    {dj_out cq_push_o}  {dj_jobq cq_push_i}
+  $flop  {dj_out cq_entry_o}  {dj_jobq cq_entry_i}
+  6.5    {dj_out stat_valid_o}  {dj_stats stat_valid_i}
+  $flop  {dj_out stat_o}  {dj_stats stat_i}
+  6.5    {dj_out release_o}  {dj_codetab release_i}
+  $late  {dj_out release_code_o dj_out release_bank_o}  {dj_codetab release_code_i dj_codetab release_bank_i}
+
+  5.5    {dj_enc acquire_o dj_enc acquire_code_o dj_enc acquire_bank_o}
+         {dj_codetab enc_acquire_i dj_codetab enc_acquire_code_i dj_codetab enc_acquire_bank_i}
+  6.0    {dj_enc release_o}  {dj_codetab enc_release_i}
+  $flop  {dj_enc release_code_o dj_enc release_bank_o}  {dj_codetab enc_release_code_i dj_codetab enc_release_bank_i}
+  $logic {dj_enc busy_o}  {dj_codetab enc_busy_i}
+  $flop  {dj_enc gen_rd_en_o dj_enc gen_rd_code_o dj_enc gen_rd_bank_o dj_enc gen_rd_row_o}
+         {dj_codetab gen_rd_en_i dj_codetab gen_rd_code_i dj_codetab gen_rd_bank_i dj_codetab gen_rd_row_i}
+  $flop  {dj_enc dense_rd_code_o dj_enc dense_rd_bank_o}  {dj_codetab dense_rd_code_i dj_codetab dense_rd_bank_i}
+  $logic {dj_enc dense_rd_en_o dj_enc dense_rd_row_o}  {dj_codetab dense_rd_en_i dj_codetab dense_rd_row_i}
+  4.0    {dj_enc stray_err_o}  {dj_regs err_event_i}
+  4.5    {dj_enc code_err_o}  {dj_regs err_event_i}
+  8.5    {dj_enc len_err_o}  {dj_regs err_event_i}
+}]
+
+# block ports keep the block budget, because each sits beside the unit that owns it
+set block_inputs {
+  axil_req_i 4.0
+  s_llr_i 2.5
+  s_enc_i 2.5
+  m_out_ready_i 5.0
+  m_enc_ready_i 5.0
+}
+set block_outputs {
+  axil_rsp_o 4.0
+  s_llr_ready_o 4.0
+  s_enc_ready_o 4.0
+  m_out_o 2.5
+  m_enc_o 2.5
+  irq_o 2.5
+}
+set block_input_min 0.3
+set block_output_min 0.0
+
+# The test enable and the synchronized reset reach every unit from the top level. The
+# test enable is timed as a block input that crosses the wire. The reset leaves the
+# synchronizer flop into a top-level tree, which is given 1.0 ns beside the wire.
+set broadcast_inputs [subst {
+  test_en_i [expr {2.5 + $wire}] $block_input_min
+  rst_ni [expr {$flop + $wire + 1.0}] $hold_edge
+}]
+
+proc unit_ports {name} {
+  return [get_ports -quiet -regexp "${name}(\\\[.*\\\])?"]
+}
+
+# budgets of this unit
+set input_max [dict create]
+set output_max [dict create]
+foreach {deadline senders receivers} $nets {
+  foreach {owner port} $senders {
+    if {$owner eq $unit && (![dict exists $output_max $port] || $deadline < [dict get $output_max $port])} {
+      dict set output_max $port $deadline
+    }
+  }
+  foreach {owner port} $receivers {
+    if {$owner eq $unit && (![dict exists $input_max $port] || $deadline > [dict get $input_max $port])} {
+      dict set input_max $port $deadline
+    }
+  }
+}
+
+set budgeted {}
+dict for {port deadline} $input_max {
+  set ports [unit_ports $port]
+  set_input_delay -clock clk -max [expr {$deadline + $wire}] $ports
+  set_input_delay -clock clk -min $hold_edge $ports
+  lappend budgeted $port
+}
+dict for {port deadline} $output_max {
+  set ports [unit_ports $port]
+  set_output_delay -clock clk -max [expr {$clk_period - $deadline}] $ports
+  set_output_delay -clock clk -min [expr {-$hold_edge}] $ports
+  lappend budgeted $port
+}
+foreach {port delay} $block_inputs {
+  set ports [unit_ports $port]
+  if {[llength $ports] == 0} continue
+  set_input_delay -clock clk -max $delay $ports
+  set_input_delay -clock clk -min $block_input_min $ports
+  lappend budgeted $port
+}
+foreach {port delay min_delay} $broadcast_inputs {
+  set ports [unit_ports $port]
+  if {[llength $ports] == 0} continue
+  set_input_delay -clock clk -max $delay $ports
+  set_input_delay -clock clk -min $min_delay $ports
+  lappend budgeted $port
+}
+foreach {port delay} $block_outputs {
+  set ports [unit_ports $port]
+  if {[llength $ports] == 0} continue
+  set_output_delay -clock clk -max $delay $ports
+  set_output_delay -clock clk -min $block_output_min $ports
+  lappend budgeted $port
+}
+
+# every port but the clock needs a budget
+set missing {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  regsub {\[.*$} $name {} name
+  if {$name ne "clk_i" && [lsearch -exact $budgeted $name] < 0 && [lsearch -exact $missing $name] < 0} {
+    lappend missing $name
+  }
+}
+if {[llength $missing] > 0} {
+  error "no port budget for $unit: $missing"
+}
+
+set data_inputs [delete_from_list [all_inputs] $clk_port]
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]
 
 # A write completes without tab_req_ready_i unless it targets TAB_DATA, and only writes
 # to other registers raise these strobes, so the ready never reaches them.
@@ -40,19 +220,17 @@ if {[llength $strobes] > 0} {
   set_false_path -from [get_ports tab_req_ready_i] -to $strobes
 }
 
-# The generator RAM (2048 x 64) takes about 9 ns from clock to data at the slow corner.
-# Its data goes straight into the e_gen_q flops of dj_enc_core, so that side is given
-# 0.8 ns and the read side the rest.
-set_output_delay -clock clk -max 0.8 [get_ports -quiet gen_rd_data_o*]
-set_input_delay -clock clk -max 9.367 [get_ports -quiet gen_rd_data_i*]
-
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
-set_load 0.02 $data_outputs
-
-# The reset leaves the block's synchronizer flop, so recovery and removal are timed from
-# the port once the layout has built its tree.
+# The reset reaches thousands of flops by one unbuffered net until placement repair builds
+# its tree, so the port and every asynchronous reset pin are left untimed until then. The
+# flow drops both exceptions after clock tree synthesis, so recovery and removal are timed
+# on the routed unit.
+set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port] > 0} {
-  set_input_delay -clock clk -max 2.0 $reset_port
-  set_input_delay -clock clk -min 0.2 $reset_port
-  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $reset_port
+  set_false_path -from $reset_port
+  foreach reset_pin {*/RESET_B */SET_B} {
+    set pins [get_pins -quiet -hierarchical $reset_pin]
+    if {[llength $pins] > 0} {
+      set_false_path -to $pins
+    }
+  }
 }

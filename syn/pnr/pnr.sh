@@ -10,22 +10,17 @@ export TMPDIR=/tmp
 
 # units in order of value, each with its CFG from dj_pnr_pkg when past 40,000 cells
 all_units=(
-  dj_cnu:DJ_CFG_L20
+  dj_part:DJ_CFG_L10
   dj_regs
   dj_codetab
   dj_jobq
   dj_stats
   dj_llrin
-  dj_enc_in
-  dj_enc_out
-  dj_enc_core:DJ_CFG_L20
+  dj_enc:DJ_CFG_L16
   dj_out
   dj_synd
   dj_sched
-  dj_shift
-  dj_vnu:DJ_CFG_L40
-  dj_agen:DJ_CFG_L40
-  dj_mexch:DJ_CFG_L20
+  dj_mexch:DJ_CFG_L24
 )
 
 cores=${PNR_CORES:-2}

@@ -4,13 +4,48 @@ import os
 import re
 import sys
 
+# checks written by corners.tcl, each with the corner it must pass at
+REQUIRED = (
+    ("setup", "slow"),
+    ("hold", "fast"),
+    ("recovery", "slow"),
+    ("removal", "fast"),
+)
+REPORTED = REQUIRED + (("setup", "fast"), ("hold", "slow"))
 
-def read_json(path):
+CORNER_LINE = re.compile(
+    r"(setup|hold|recovery|removal) (slow|fast) (-?[0-9]+\.[0-9]+) ([0-9]+) (\S+) (\S+)")
+
+
+def read_json(path, problems, what):
     try:
         with open(path) as handle:
             return json.load(handle)
-    except (OSError, ValueError):
-        return None
+    except OSError:
+        problems.append(f"no {what} ({os.path.basename(path)})")
+    except ValueError:
+        problems.append(f"unreadable {what} ({os.path.basename(path)})")
+    return None
+
+
+def read_corners(path, problems):
+    checks = {}
+    try:
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        problems.append("no corner report (6_corners.rpt)")
+        return checks
+    for line in lines:
+        match = CORNER_LINE.fullmatch(line.strip())
+        if match is None:
+            problems.append(f"unparsed line in 6_corners.rpt: {line.strip()}")
+            continue
+        check, corner, slack, count, start, end = match.groups()
+        if (check, corner) in checks:
+            problems.append(f"{check} at the {corner} corner reported twice")
+        checks[(check, corner)] = (float(slack), int(count), start, end)
+    return checks
 
 
 def main():
@@ -28,83 +63,76 @@ def main():
     if args.status != 0:
         problems.append(f"flow exit {args.status}, see {args.work}/flow.log")
 
-    # size after synthesis
-    floorplan = read_json(os.path.join(logs, "2_1_floorplan.json")) or {}
+    # size after synthesis and at the end
+    floorplan = read_json(os.path.join(logs, "2_1_floorplan.json"), problems,
+                          "floorplan metrics") or {}
     cells = floorplan.get("floorplan__design__instance__count__stdcell")
     macros = floorplan.get("floorplan__design__instance__count__macros")
-    if cells is None:
-        problems.append("no synthesis cell count")
+    if floorplan and (cells is None or macros is None):
+        problems.append("no cell or macro count in the floorplan metrics")
 
-    # routing
-    route = read_json(os.path.join(logs, "5_2_route.json"))
-    drc = None
+    # The router stops the flow on an unrouted net, so a finished route step means
+    # every net is routed.
     routed = "no"
-    if route is None:
-        problems.append("no detailed route metrics")
-    else:
+    drc = None
+    route = read_json(os.path.join(logs, "5_2_route.json"), problems, "detailed route metrics")
+    if route is not None:
         drc = route.get("detailedroute__route__drc_errors")
         if drc is None:
-            problems.append("no DRC count")
+            problems.append("no DRC count in the detailed route metrics")
         elif drc != 0:
             problems.append(f"{drc} router DRC violations")
     route_log = os.path.join(logs, "5_2_route.log")
-    finish_log = os.path.join(logs, "6_report.log")
-    if os.path.isfile(route_log) and os.path.isfile(finish_log):
+    try:
         with open(route_log, errors="replace") as handle:
             text = handle.read()
-        if "Design has unrouted nets" in text or "Elapsed time" not in text:
+        if "Design has unrouted nets" in text:
             problems.append("unrouted nets")
+        elif "Elapsed time" not in text:
+            problems.append("detailed route did not finish")
         else:
             routed = "yes"
-    else:
-        problems.append("routing or final report did not finish")
+    except OSError:
+        problems.append("no detailed route log")
 
-    # slack per corner, written by corners.tcl in the final report step
-    slack = {}
-    corners = os.path.join(reports, "6_corners.rpt")
-    if os.path.isfile(corners):
-        with open(corners) as handle:
-            for line in handle:
-                fields = line.split()
-                if len(fields) >= 3 and fields[0] in ("setup", "hold"):
-                    if fields[2] == "none":
-                        slack[(fields[0], fields[1])] = None
-                    elif re.fullmatch(r"-?[0-9.]+", fields[2]):
-                        slack[(fields[0], fields[1])] = (float(fields[2]), fields[3:5])
-                    else:
-                        problems.append(f"unparsed line in 6_corners.rpt: {line.strip()}")
-    else:
-        problems.append("no corner report")
+    finish_log = os.path.join(logs, "6_report.log")
+    try:
+        with open(finish_log, errors="replace") as handle:
+            if "Elapsed time" not in handle.read():
+                problems.append("final report did not finish")
+    except OSError:
+        problems.append("no final report log")
 
-    figures = {}
-    for check, corner in (("setup", "slow"), ("hold", "fast"), ("setup", "fast"), ("hold", "slow")):
-        if (check, corner) not in slack:
-            problems.append(f"no {check} slack at the {corner} corner")
+    # worst slack per check and corner on the extracted parasitics
+    checks = read_corners(os.path.join(reports, "6_corners.rpt"), problems)
+    for key in REPORTED:
+        if key not in checks:
+            problems.append(f"no {key[0]} line for the {key[1]} corner")
+    for key in REQUIRED:
+        if key not in checks:
             continue
-        value = slack[(check, corner)]
-        if value is None:
-            problems.append(f"no timed {check} path at the {corner} corner")
-            continue
-        figures[(check, corner)] = value[0]
-        if value[0] < 0:
-            start, end = (value[1] + ["?", "?"])[:2]
-            problems.append(f"{check} {value[0]:+.3f} ns at the {corner} corner, {start} to {end}")
+        slack, count, start, end = checks[key]
+        if count == 0:
+            problems.append(f"no {key[0]} check timed at the {key[1]} corner")
+        elif slack < 0:
+            problems.append(f"{key[0]} {slack:+.3f} ns at the {key[1]} corner, {start} to {end}")
 
-    def show(value, unit=""):
-        if value is None:
-            return "missing"
-        if isinstance(value, float):
-            return f"{value:+.3f} ns"
-        return f"{value}{unit}"
+    def slack_of(key):
+        return f"{checks[key][0]:+.3f} ns" if key in checks else "missing"
 
-    size = "full" if args.cfg == "full" else f"reduced {args.cfg}"
+    def shown(value):
+        return "missing" if value is None else str(value)
+
+    size = "shipped" if args.cfg == "full" else f"reduced {args.cfg}"
     verdict = "FAIL" if problems else "PASS"
-    print(f"CHECK pnr-{args.unit} {verdict} (routed {routed}, DRC {show(drc)}, "
-          f"setup WNS slow {show(figures.get(('setup', 'slow')))}, "
-          f"hold WNS fast {show(figures.get(('hold', 'fast')))})")
-    print(f"pnr {args.unit}: {size}, {show(cells)} cells, {show(macros)} macros, "
-          f"setup WNS fast {show(figures.get(('setup', 'fast')))}, "
-          f"hold WNS slow {show(figures.get(('hold', 'slow')))}, {args.minutes} min")
+    print(f"CHECK pnr-{args.unit} {verdict} (routed {routed}, DRC {shown(drc)}, "
+          f"setup slow {slack_of(('setup', 'slow'))}, hold fast {slack_of(('hold', 'fast'))})")
+    print(f"pnr {args.unit}: {size}, {shown(cells)} cells, {shown(macros)} macros, "
+          f"routed {routed}, DRC {shown(drc)}, setup slow {slack_of(('setup', 'slow'))}, "
+          f"hold fast {slack_of(('hold', 'fast'))}, recovery slow "
+          f"{slack_of(('recovery', 'slow'))}, removal fast {slack_of(('removal', 'fast'))}, "
+          f"setup fast {slack_of(('setup', 'fast'))}, hold slow {slack_of(('hold', 'slow'))}, "
+          f"{verdict}, {args.minutes} min")
     for problem in problems:
         print(f"pnr {args.unit}: {problem}")
     return 1 if problems else 0
