@@ -347,60 +347,127 @@ Layout
 ------
 
 The block is laid out unit by unit with the stock OpenROAD flow for IHP SG13G2
-(``make pnr``). Every unit in the table of units is its own top except dj_part and
-dj_enc, which only join their units, and all units share one flow configuration
-and one constraint file at 10.417 ns. The FIFO, RAM wrappers, clock gate and
-reset synchronizer are laid out inside the units that use them. A unit is run at the
-shipped size unless it synthesizes to more than 40,000 cells, in which case it is
-run with fewer lanes. The other fields of the build stay at their shipped
-values, so the SRAM macros keep their type and only their count changes.
+(``make pnr``), from one flow configuration and one constraint file at
+10.417 ns. A parent unit is laid out whole, so the paths between its own units
+are placed and routed too: dj_part with its rotate networks, dj_vnu, dj_agen and
+dj_cnu, and dj_enc with dj_enc_in, dj_enc_core and dj_enc_out. The FIFO, RAM
+wrappers, clock gate and reset synchronizer are laid out inside the units that
+use them. A unit is run at the shipped size unless it synthesizes to more than
+40,000 cells, in which case it is run with fewer lanes and every other field of
+the build at its shipped value.
 
-=========== ============ =====================================
-Unit        Lanes        Reason
-=========== ============ =====================================
-dj_cnu      20           76,837 cells at 80 lanes
-dj_enc_core 20           11,360 flops of staging and engines at 80 lanes
-dj_vnu      40           48,558 cells at 80 lanes
-dj_agen     40           43,783 cells at 80 lanes
-dj_mexch    20           94,491 cells at 80 lanes
-=========== ============ =====================================
+=========== ===== ========================== ===================================
+Unit        Lanes Synthesized at these lanes Shipped size (whole-block synthesis)
+=========== ===== ========================== ===================================
+dj_part     10    86,502 cells               295,529 cells, 15 SRAM macros
+dj_enc      16    86,368 cells               124,040 cells, 3 SRAM macros
+dj_mexch    24    40,040 cells               94,524 cells
+=========== ===== ========================== ===================================
+
+The cell counts at reduced lanes include the buffers that synthesis puts on
+pass-through wires (35,899 in dj_part, 41,835 in dj_enc and 6,733 in dj_mexch),
+which are removed before placement. Note that a RAM wrapper keeps an array of
+4,096 bits or fewer in flops, so the 10-lane partition and the 16-lane encoder
+contain no SRAM macro. The macro floorplan is exercised by dj_codetab, dj_llrin
+and dj_out, which run at the shipped size.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
-margin. The flow places the macros with a halo of 30 µm. Their supply pins are
-vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1 grid,
-and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns.
+margin. The pins are placed on the top and bottom edges only. The macros are
+fenced into the band between these edges, which leaves a channel of a tenth of
+the core height, and at least 60 µm, along each pin edge for the pin nets to
+reach the logic. Each macro keeps a halo of 30 µm. The supply pins of a macro
+are vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1
+grid, and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns.
 
 A unit passes when every net is routed, the detailed router reports no
-violation, and the extracted netlist has no negative setup slack at the slow
-corner (1.08 V, 125 °C) and no negative hold slack at the fast corner (1.32 V,
--40 °C). The clock is propagated after clock tree synthesis, and the reset is
-timed for recovery and removal from the port.
+violation, and the extracted netlist has no negative setup or recovery slack at
+the slow corner (1.08 V, 125 °C) and no negative hold or removal slack at the
+fast corner (1.32 V, -40 °C). The reset reaches every flop of a unit by one
+unbuffered net until placement repair builds its tree, so the reset port and
+every asynchronous reset pin are false paths up to clock tree synthesis. The
+flow drops both exceptions after clock tree synthesis, and from global routing
+on the reset is timed for recovery and removal. The report of each run lists
+the worst recovery and removal slack with the number of endpoints checked, and
+a run without a recovery or removal check fails.
 
 Port budgets
 ~~~~~~~~~~~~
 
-Cutting the block at unit ports turns every path between units into two checks,
-so the constraint file gives each port the part of the cycle that the
-neighbouring unit uses. A port between units is given 2.0 ns on either side,
-which assumes a flop close to the port in the neighbour. A port that is also a
-block port keeps its block budget. The budgets below, in ns after the setup
-uncertainty of 0.25 ns, cover the paths whose logic is not at a flop.
+Cutting the block at unit ports turns every path between units into one check
+in each unit. Every net between units has a deadline, the time after the clock
+edge by which the sender drives its port. The sender gets the rest of the
+period as its output delay, and every receiver gets the deadline plus a wire
+allowance of 1.0 ns as its input delay. For an output delay O and an input delay
+I of one net, (T - O) + 1.0 ns + (T - I) = T, so the two units and the top-level
+wire share one period. The allowance covers the route between units that
+exchange a signal in one cycle and sit side by side, with its repeaters and the
+few top-level gates (the idle AND and the LLR read enable). A top-level layout
+has not been run, so it has not been checked. The constraint file lists every
+net with its deadline and stops the flow on a unit port that has none.
 
-=============================================== ===== ====== ========================================
-Ports                                           Input Output Path
-=============================================== ===== ====== ========================================
-dj_regs ``tab_req_valid_o``, ``tab_req_o``            7.367  address flops to the request ports (2.8)
-dj_codetab ``tab_req_valid_i``, ``tab_req_i``   2.8          request check (4.2)
-dj_codetab ``tab_req_ready_o``, ``tab_rsp_err_o``     3.167
-dj_regs ``tab_req_ready_i``, ``tab_rsp_err_i``  7.0          response to ERR_STATUS (3.167)
-dj_codetab ``gen_rd_data_o``                          0.8    generator RAM read, about 9 ns
-dj_enc_core ``gen_rd_data_i``                   9.367        into ``e_gen_q``
-=============================================== ===== ====== ========================================
+A net takes the deadline of its sender's class, which follows from the logic
+after the sender's flops in synthesis.
 
-The three parts of the table request path add up to the cycle, so the path
-closes when both units pass. The strobes ``sq_push_o``, ``cq_pop_o`` and
-``stats_clear_o`` are false paths from ``tab_req_ready_i``, because a write waits
-for the table only when it targets TAB_DATA or TAB_COMMIT and those writes raise
-none of them. Other paths between units are covered by whole-block synthesis,
-which times the linked netlist before placement.
+====== ======== ============================================== ==================
+Class  Deadline Sender                                         Left for receiver
+====== ======== ============================================== ==================
+flop   1.5 ns   a flop, or a multiplexer between flops (up to  7.917 ns
+                0.8 ns after the clock in synthesis)
+logic  3.0 ns   a few gates after flops (up to 2.2 ns)         6.417 ns
+late   4.5 ns   deeper logic after flops (dj_part ``flip_o``,  4.917 ns
+                dj_out ``release_code_o``, ``release_bank_o``
+                and ``hd_free_buf_o``)
+====== ======== ============================================== ==================
+
+Where a path runs through a unit from an input to an output in the same cycle,
+the output's deadline is the input's arrival plus a share for the logic between
+them, so a chain of units still fits one period. These are the chains, with the
+deadline of each net along the path.
+
+======================== ===============================================================
+Deadlines (ns)           Path
+======================== ===============================================================
+3.0, 4.9, 6.7            dj_jobq ``full_o``, dj_regs ``sq_push_o``, dj_jobq ``acquire_o``
+                         and ``reject_o`` into dj_codetab and dj_regs
+1.5, 4.0                 dj_jobq ``cq_count_o``, dj_regs ``cq_pop_o``
+3.0, 7.0                 dj_regs ``tab_req_o``, dj_codetab ``tab_req_ready_o``,
+                         ``tab_rsp_err_o`` and ``enc_hold_o``
+4.0, 4.5, 8.5            AXI4-Lite read address, dj_regs ``stats_addr_o``, dj_stats
+                         ``rd_data_o``
+2.5, 5.0                 ``s_llr_i``, dj_llrin ``job_ready_o``
+3.0, 5.0, 5.5, 5.0       dj_llrin ``frame_valid_o``, dj_sched ``adm_valid_o``,
+                         ``frame_ready_o`` and ``idle_o``
+5.0, 6.5                 ``m_out_ready_i``, dj_out ``hd_free_o``, ``cq_push_o``,
+                         ``stat_valid_o`` and ``release_o``
+3.0, 5.5                 dj_part ``sign_o``, dj_synd ``sign_o``
+2.5, 5.5, 4.0, 4.5, 8.5  ``s_enc_i``, dj_enc ``acquire_o``, ``stray_err_o``,
+                         ``code_err_o`` and ``len_err_o``
+5.0, 6.0                 ``m_enc_ready_i``, dj_enc ``release_o``
+======================== ===============================================================
+
+Two chains leave almost nothing to spare. In synthesis the AXI4-Lite read
+address takes 0.2 ns through dj_regs, 2.7 ns through the dj_stats read
+multiplexer and 0.6 ns into the dj_regs read data register, so each of the three
+parts fits its share with under 0.1 ns. The encoder length error is formed from
+``s_enc_i`` in about 7.1 ns, so ``len_err_o`` cannot meet its deadline of 8.5 ns
+after the 2.5 ns block budget, and dj_enc fails until the error is registered
+inside dj_enc, as dj_llrin registers its own.
+
+The block ports keep the budgets of the block constraint file with no wire
+allowance, because each group sits beside the unit that owns it: AXI4-Lite and
+``irq_o`` at dj_regs, the LLR stream at dj_llrin, the output stream at dj_out and
+the encoder streams at dj_enc. ``test_en_i`` reaches every unit with a clock gate
+and is given its block budget of 2.5 ns plus the wire. The synchronized reset
+leaves the synchronizer flop at the top level and is given the flop class, the
+wire and 1.0 ns for a top-level tree, 3.5 ns in all.
+
+The minimum delays split hold in the same way. A sender holds its port for
+0.1 ns after the edge (output delay -0.1 ns) and a receiver counts on no more
+(input delay 0.1 ns). The block ports keep their minimum delays of 0.3 ns in and
+0 ns out, and the reset has 0.1 ns.
+
+The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths from
+``tab_req_ready_i``, because a write waits for the table only when it targets
+TAB_DATA or TAB_COMMIT and those writes raise none of them. The reset
+exceptions above are the only others.

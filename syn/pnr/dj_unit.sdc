@@ -43,8 +43,8 @@ set nets [subst {
   $logic {dj_jobq cq_full_o}  {dj_out cq_full_i}
 
   $logic {dj_regs tab_req_valid_o dj_regs tab_req_o}  {dj_codetab tab_req_valid_i dj_codetab tab_req_i}
-  6.5    {dj_codetab tab_req_ready_o dj_codetab tab_rsp_err_o}  {dj_regs tab_req_ready_i dj_regs tab_rsp_err_i}
-  6.5    {dj_codetab enc_hold_o}  {dj_enc hold_i}
+  7.0    {dj_codetab tab_req_ready_o dj_codetab tab_rsp_err_o}  {dj_regs tab_req_ready_i dj_regs tab_rsp_err_i}
+  7.0    {dj_codetab enc_hold_o}  {dj_enc hold_i}
   $flop  {dj_codetab valid_o dj_codetab active_o}
          {dj_regs tab_valid_i dj_regs tab_active_i dj_jobq tab_valid_i dj_jobq tab_active_i dj_enc valid_i dj_enc active_i}
   $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
@@ -58,9 +58,8 @@ set nets [subst {
 
   $flop  {dj_llrin len_err_o dj_llrin stray_err_o}  {dj_regs err_event_i}
   $logic {dj_llrin idle_o dj_out idle_o}  {dj_regs idle_i}
-  4.0    {dj_llrin job_ready_o}  {dj_jobq job_ready_i}
-  $logic {dj_llrin frame_valid_o}  {dj_sched frame_valid_i}
-  $flop  {dj_llrin frame_o}  {dj_sched frame_i}
+  5.0    {dj_llrin job_ready_o}  {dj_jobq job_ready_i}
+  $logic {dj_llrin frame_valid_o dj_llrin frame_o}  {dj_sched frame_valid_i dj_sched frame_i}
   $flop  {dj_llrin llr_rd_data_o}  {dj_part llr_i}
 
   $flop  {dj_sched issue_o}
