@@ -49,8 +49,9 @@ export CORE_MARGIN = 25
 export PLACE_DENSITY = 0.60
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
-# pins on the top and bottom edges, macros fenced away from both
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# The exchange units carry more pins than every second track of the die edges can take
+# (6,347 on the 24-lane dj_mexch), so pins may sit on every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 export MACRO_PLACE_HALO = 30 30
 
