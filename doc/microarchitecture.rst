@@ -373,10 +373,12 @@ and dj_out, which run at the shipped size.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
-margin. The pins are placed on the top and bottom edges only. The macros are
-fenced into the band between these edges, which leaves a channel of a tenth of
-the core height, and at least 60 µm, along each pin edge for the pin nets to
-reach the logic. Each macro keeps a halo of 30 µm. The supply pins of a macro
+margin. The pins may sit on every track of all four edges, because the
+exchange units have more pins than every second track can take (6,347 on the
+24-lane dj_mexch). The macros are fenced away from every edge, which leaves a
+channel of a twentieth of the core side, and at least 60 µm, between the pins
+and the nearest macro for the pin nets to reach the logic. Each macro keeps a
+halo of 30 µm. The supply pins of a macro
 are vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1
 grid, and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns.
 
