@@ -465,9 +465,12 @@ leaves the synchronizer flop at the top level and is given the flop class, the
 wire and 1.0 ns for a top-level tree, 3.5 ns in all.
 
 The minimum delays split hold in the same way. A sender holds its port for
-0.1 ns after the edge (output delay -0.1 ns) and a receiver counts on no more
-(input delay 0.1 ns). The block ports keep their minimum delays of 0.3 ns in and
-0 ns out, and the reset has 0.1 ns.
+0.3 ns after the edge (output delay -0.3 ns) and a receiver counts on no more
+(input delay 0.3 ns). The receiver times its inputs against its own propagated
+clock, so the 0.3 ns stand for the clock tree of the sender at the fast corner,
+which delays its outputs by about as much. A smaller value would only add delay
+cells in front of every input flop. The block ports keep their minimum delays of
+0.3 ns in and 0 ns out, and the reset has 0.3 ns.
 
 The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths from
 ``tab_req_ready_i``, because a write waits for the table only when it targets

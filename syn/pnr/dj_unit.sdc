@@ -22,9 +22,11 @@ set flop 1.5
 set logic 3.0
 set late 4.5
 
-# The minimum delays keep the same split for hold. A sender holds its port 0.1 ns past
-# the edge and a receiver counts on no more.
-set hold_edge 0.1
+# The minimum delays keep the same split for hold. A sender holds its port 0.3 ns past
+# the edge and a receiver counts on no more. The input is timed against the receiver's
+# propagated clock, so the value stands for the sender's own clock tree at the fast
+# corner, and a smaller one would only buy delay cells on every input flop.
+set hold_edge 0.3
 
 # Each entry gives the deadline, the sending ports and the receiving ports as unit and
 # port pairs. A port in several entries takes the earliest deadline as sender and the
