@@ -51,7 +51,7 @@ dj_codetab keeps every bank's parameters in flops and drives all of them on
 reads a job's parameters from ``code_o`` with the job's slot and bank and may
 register what it needs when the job starts. Shifts live in a two-port RAM with
 one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
-column slot. The row is read in stage I and is available in stage R.
+column slot. The row is read in stage I and is available in stage F.
 
 A commit is answered one cycle after it reaches dj_codetab. The shadow's
 validation, a multiply and a set of compares behind a 16-way bank select, is
@@ -89,9 +89,11 @@ stage is one register.
 Stage Work
 ===== ==================================================================================
 I     dj_sched drives ``issue_o``; LLR, shift and edge-sign RAM reads are issued
-R     LLR, shifts and edge signs arrive; α is formed in row order from the issuing slot's
-      row state, the edge sign and ``k``
-F     forward rotate of α into lane order, one dj_shift per block row
+R     α is formed in row order from the issuing slot's row state and ``k``, with the
+      row's sign product as its sign
+F     LLR, shifts and edge signs arrive; α is negated where the edge sign is set and
+      rotated into lane order by ``(Z - s) mod Z``, one dj_shift per block row; λ is
+      registered
 V1    APP = λ + Σ α
 V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
 B     reverse rotate of β and the hard decision into row order; hard decisions are
@@ -126,12 +128,49 @@ overwrites the words of the previous one, and the decode result
 (``done_valid_o`` of dj_sched) follows the syndrome result of the last pass, four
 cycles after that pass's last write.
 
+Two depths decide whether the slots alternate without a bubble. The decision
+depth is the 8 cycles from the issue of a pass's last column in cycle ``t`` to
+``synd_valid_i`` in ``t + 8``, after which the slot's next pass can issue in
+``t + 9``. The row-state depth is the number of cycles from ``t`` to the cycle
+at whose end the slot's row state is loaded, 7 in split mode and 9 in full mode,
+and the next pass reads that state in stage R, one cycle after its issue. The
+partner issues its pass of ``C'`` columns in cycles ``t + 1`` to ``t + C'``, so
+the waiting slot follows it without a gap when the decision depth is at most
+``C'`` and the row-state depth at most ``C' + 1``. The 2,048-bit code at four partitions has ``C' = 8`` and
+meets both limits exactly in full mode and with two cycles to spare on the row
+state in split mode. A shorter partner pass leaves a gap of the difference.
+
 The row accumulators of a partition are shared by both slots. The last column
 of one slot's pass leaves stage C one cycle before the first column of the
 other slot's pass enters it, and the first column of a pass loads the
 accumulators instead of updating them. Rows of block rows at or above ``Mb``
 and lanes at or above ``Z`` are never enabled, so their accumulators hold the
 neutral value and contribute nothing to the exchange.
+
+Memories
+--------
+
+Every RAM sits behind ``dj_ram_1r1w`` or ``dj_ram_1rw``. Synthesis builds an
+array of more than 4,096 bits from IHP SRAM macros of at most 1,024 words, tiled
+into macro rows and into 32-bit (two-port) or 64-bit (single-port) columns, and
+a smaller array from flops. At the slow corner a macro takes 5.2 ns (64 to 256
+words) to 7.4 ns (1,024 words) from clock to data, so every macro output goes
+straight into a register inside the wrapper, and the macro-row select follows
+that register. A read whose enable and address are sampled at one edge gives
+its data from the second edge after it, and the data is held until the next
+read's data arrives. The flop arrays have the same two-cycle read latency.
+
+The decoder's RAMs are read in stage I, and their data is used in stage F. The
+sizes are those of the shipped build.
+
+============================= ========== ============ ==================================== =========================================
+RAM                           Unit       Words x bits Read in stage I when                 Use in stage F
+============================= ========== ============ ==================================== =========================================
+LLR buffer, one per partition dj_llrin   54 x 400     the partition is enabled             λ register
+shifts                        dj_codetab 288 x 168    every column                         forward rotate by ``(Z - s) mod Z``,
+                                                                                           ``s`` carried on to stage B
+edge signs                    dj_cnu     36 x 480     enabled and not on the first pass    negation of α
+============================= ========== ============ ==================================== =========================================
 
 Issue rules
 -----------
@@ -189,16 +228,21 @@ block columns, where both walks run over every column.
 Output packing
 --------------
 
-dj_out and dj_enc_out each walk their block columns and read one word per step
-into a stage B register. Both hand that word to dj_beat_pack, which packs the
-kept lanes of consecutive words into 128-bit beats. Each word comes with its
-lowest kept lane, its number of kept lanes and flags for the first and last word
-of a frame or codeword.
+dj_out and dj_enc_out each walk their block columns and issue one RAM read per
+step, which enters a stage B register. Both hand their words to dj_beat_pack,
+which packs the kept lanes of consecutive words into 128-bit beats. Each word
+comes with its lowest kept lane, its number of kept lanes and flags for the first
+and last word of a frame or codeword. These travel with stage B, but the word
+itself leaves the RAM wrapper's output register one cycle later, in the first
+cycle of stage W, and is held there only until the next read lands. The walk
+issues a read only while stage B is empty or moving on, so no read lands before
+stage W has taken the word before it.
 
 ===== ================================================================================
 Stage Work
 ===== ================================================================================
-W     the word is registered, because the RAM read leaves no time for the lane shift
+W     the word arrives from the RAM in the first cycle and is registered if stage C is
+      still full, because the next read can land in the following cycle
 C     the word is shifted down by its lowest kept lane, masked to its count and registered
 G     the bits are placed above those held in the accumulator (at most 127), and a beat
       is loaded into the output register once 128 bits are gathered or the last word
@@ -216,9 +260,10 @@ ties it low.
 ================================= ========= ============================================================
 Port                              Direction Meaning
 ================================= ========= ============================================================
-``b_valid_i``, ``b_ready_o``      in, out   handshake of the stage B word
-``b_word_i``                      in        the stage B word in lane order
-``b_lo_i``, ``b_count_i``         in        lowest kept lane and number of kept lanes
+``b_valid_i``, ``b_ready_o``      in, out   handshake of the stage B item
+``w_word_i``                      in        the word of the item that entered stage W in the previous
+                                            cycle, in lane order
+``b_lo_i``, ``b_count_i``         in        lowest kept lane and number of kept lanes of the B item
 ``b_first_i``, ``b_last_i``       in        first and last word of a frame or codeword
 ``zero_beat_i``                   in        loads an all-zero beat with TLAST set
 ``beat_valid_o``, ``beat_data_o`` out       TVALID and TDATA of the stream
@@ -275,25 +320,31 @@ Stage Work
 ===== ==============================================================================
 I     generator row ``t`` is read (``gen_rd_*``); row 0 of a codeword can follow row
       ``Z - 1`` of the previous one in the next cycle
-G     the row arrives and is masked to ``j < Kb`` and ``m < Mb``; on row 0 every engine
-      ``j < Kb`` loads from staging
-E     each accumulator adds the XOR over engines of generator bit and engine column;
-      engines rotate by one lane
+G     the macro reads the row into the RAM wrapper's output register; on row 0 every
+      engine ``j < Kb`` loads from staging
+E     the row is masked to ``j < Kb`` and ``m < Mb``; each accumulator adds the XOR over
+      engines of generator bit and engine column; engines rotate by one lane
 ===== ==============================================================================
 
-The generator RAM is read without a hold register in front of the engines, so
-stage G only masks and registers the row. Every sum is a balanced XOR tree over
-the 71 engines. On row 0 the accumulators load the sum instead of adding to it,
-and in that cycle the previous codeword's accumulators move to the fix register.
+The generator RAM (1,280 words, two rows of 1,024-word macros) takes up to
+7.4 ns from clock to data at the slow corner, so stage G is given entirely to the
+macro, which ends at the wrapper's output flops. Stage E starts from those flops
+and holds the wrapper's row select, the mask and the sums, and dj_enc_core has
+no register of its own for the row. The RAM is read in every cycle of a
+codeword, so in stage E of row ``t`` its output holds row ``t``. Every sum is a
+balanced XOR tree over the 71 engines. On row 0 the accumulators load the sum
+instead of adding to it, and in that cycle the previous codeword's accumulators
+move to the fix register.
 
 Throughput
 ~~~~~~~~~~
 
-With the input always valid and the output always ready, a codeword takes
-``Z`` cycles in the engines, about ``Kb + 2`` cycles in the intake and
-``Kb + Mb + 5`` cycles in the output, plus up to ``|F| + 2`` cycles of dense
-rows. The output holds the fix register until its last parity column, so a code
-whose output walk is longer than ``Z`` runs at the output's rate.
+With the input always valid and the output always ready, a codeword takes ``Z``
+cycles in the engines, about ``Kb + 2`` cycles in the intake and ``Kb + Mb + 5``
+cycles in the output, plus up to ``|F| + 3`` cycles of dense rows, which are
+read one per cycle and added two cycles after their read. The output holds the
+fix register until its last parity column, so a code whose output walk is longer
+than ``Z`` runs at the output's rate.
 
 ====================================== ===================== ==========
 Code                                   Bound by              Target
@@ -310,7 +361,9 @@ first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM is
 waiting, and the encoder then starts no new codeword. ``enc_busy_i`` is high
 while generator rows of a codeword are being read and while dense rows are still
 to be read, so the write goes in at the gap between two codewords, and its
-response follows. The wait is at most ``Z + 12`` cycles.
+response follows. A read that is still in flight when ``enc_busy_i`` falls is not
+disturbed, because the RAM wrapper takes the macro output at the edge of the
+write and holds it until the next read. The wait is at most ``Z + 12`` cycles.
 
 Storage
 ~~~~~~~
@@ -323,7 +376,6 @@ Group                        Size                       Enabled
 input bit store              208 flops                  beat taken or column cut
 staging                      71 x 80 flops, a gate each column write
 engines                      71 x 80 flops, a gate each load, and rotate on rows 0 to Z - 2
-generator row                426 flops                  every row
 accumulators                 6 x 80 flops, a gate each  every row, block rows below Mb
 fix register                 480 flops                  move and each dense row
 codeword records             five records               once per codeword
@@ -476,3 +528,88 @@ The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths fr
 ``tab_req_ready_i``, because a write waits for the table only when it targets
 TAB_DATA or TAB_COMMIT and those writes raise none of them. The reset
 exceptions above are the only others.
+
+Later work
+----------
+
+Features planned after release 1.0 are run-time choices, so a job that does not
+select them decodes exactly as described above.
+
+Approximate second minimum (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of this check node is not built yet. The reference model implements it,
+and the code cases carry its offsets. It follows the probabilistic min-sum of
+"A Fully-Parallel LDPC Decoder Architecture Using Probabilistic Min-Sum
+Algorithm for High-Throughput Applications", and its purpose is lower power at
+unchanged throughput.
+
+An approximate pass accumulates only min1, idx, the sign product and the
+parity of each row. The second minimum is derived from the first as
+``min2' = min(min1 + d, M)``, with ``M = 2^(W-1) - 1`` and ``d`` the code
+slot's offset for the job's mode. In split mode the row-state load of stage X
+writes ``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary
+row state. In full mode each partition drives ``min2'`` to dj_mexch in place of
+its accumulated min2, and the merge is unchanged. The row's min2 is then the
+smaller of the smallest min1 of the other partitions and ``min(min1 + d, M)`` of
+the owner.
+
+The accumulators keep the specification's rule for idx, so a magnitude replaces
+min1 only when it is strictly smaller. In an exact pass that rule cannot be
+seen, because a tie makes min1 equal min2. In an approximate pass with ``d > 0``
+the edge that idx names receives a larger message than its tied partner, so an
+update on less-or-equal would differ from the model. A tie across partitions in
+full mode stays invisible, because the tied partition that is not the owner
+offers its min1 and the merged min2 then equals min1. The owner rule of the
+lowest-numbered partition therefore gives the same messages as the block-column
+order of the specification.
+
+The choice is made per job in descriptor bits 13:12, which are reserved in the
+present specification and written as zero by software. It is resolved at the
+push and fixed for the job like the mode.
+
+===== ==================================================
+Value Check node of the job
+===== ==================================================
+0     default of the code slot (parameter index 4, bit 16)
+1     exact
+2     approximate
+3     none, reject job
+===== ==================================================
+
+A flag for the choice travels with every pass through the pipeline next to the
+slot and mode bits, so the two interleaved slots can run different choices. The
+first column of an approximate pass loads the neutral accumulator as an exact
+pass does. The code slot holds the offsets and the default in parameter index
+4, which the present specification reserves. Indices 5 to 7 stay reserved.
+
+===== ===== ===============================================
+Index Bits  Field
+===== ===== ===============================================
+4     4:0   ``d_split``, offset of split mode, 0 to 31
+4     12:8  ``d_full``, offset of full mode, 0 to 31
+4     16    approximate check node by default
+===== ===== ===============================================
+
+A commit does not check the offsets. The adder is as wide as the field and its
+sum is clamped to ``M``, so every value gives a valid row state, and a table
+that commits today still commits.
+
+The code builder chooses ``d_split`` and ``d_full`` of every case at the case's
+``k`` and ``llr_shift``, with 4 partitions (2 for a code of fewer than 8 block
+columns), 5-bit messages and a limit of 8 with early termination. Starting at
+7 dB, Eb/N0 is lowered in steps of 0.25 dB until the exact decoder fails at
+least 3 of 100 frames. At that point 900 frames are decoded with the offsets 0,
+2, 4, 6, 8, 11 and 15 and then the two neighbours of the best one. The fewest
+frame errors win, then the fewest iterations, then the smaller offset. In split
+mode the best offsets lie at or just below ``M`` on every code but s8, so the
+estimate is nearly the constant ``M``. The chosen offsets are 14 in split mode
+on both reference codes, and 9 (2,048 bits) and 10 (5,256 bits) in full mode.
+
+The min2 field of the accumulators will have a clock gate of its own, of
+``LANES·(W - 1)`` flops per block row, which stays off while stage C carries an
+approximate pass. The inputs of its compare will be held then as well, so an
+approximate pass toggles neither the min2 flops nor their compare logic. The planned checks are an assertion in dj_cnu that this gate stays off in
+approximate passes, and an activity test at 8 fixed iterations in both modes
+that expects the approximate job's activity to be the exact job's less the min2
+gate bits of every accumulator update, computed from the code shape.

@@ -81,6 +81,8 @@ class dj_tests;
       "throughput_long": t_throughput_long();
       "activity": t_activity();
       "full_mode": t_full_mode();
+      "stats_sat": t_stats_sat();
+      "r13": t_r13();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1642,5 +1644,231 @@ class dj_tests;
     end
     if (ratio > 0.45) tb_fail($sformatf("activity ratio %.3f, target 0.45", ratio));
     env.check_idle();
+  endtask
+
+  // statistics counters written near all ones, so that they saturate
+  task automatic preload_stats(logic [31:0] values[$]);
+    if (!stat_preload_bound) tb_fail("the statistics counters cannot be preloaded in this build");
+    foreach (values[n]) stat_preload_q.push_back('{n, values[n]});
+    env.wait_cycles(3);
+    if (stat_preload_q.size() != 0) tb_fail("statistics preload not taken");
+  endtask
+
+  // preload plus the count seen on the stream, held at all ones
+  task automatic expect_stat(logic [11:0] address, logic [31:0] preload, longint unsigned count,
+                             string what);
+    longint unsigned sum;
+    logic [31:0] wanted;
+    sum = 64'(preload) + count;
+    wanted = (sum > 64'hffff_ffff) ? '1 : 32'(sum);
+    host.read_expect(address, wanted, '1, $sformatf("%s, preload 0x%08x and %0d counted", what,
+                                                    preload, count));
+  endtask
+
+  task automatic expect_stats_from(logic [31:0] preload[$]);
+    expect_stat(REG_STAT_FRAMES, preload[0], 64'(sb.decoded), "STAT_FRAMES");
+    expect_stat(REG_STAT_FAILS, preload[1], 64'(sb.fails), "STAT_FAILS");
+    expect_stat(REG_STAT_REJECTS, preload[2], 64'(sb.rejects), "STAT_REJECTS");
+    expect_stat(REG_STAT_CORRECTED, preload[3], sb.corrected, "STAT_CORRECTED");
+    for (int n = 0; n < 32; n++) begin
+      expect_stat(REG_STAT_HIST + 12'(4 * n), preload[4+n], 64'(sb.hist[n]),
+                  $sformatf("STAT_HIST[%0d]", n));
+    end
+  endtask
+
+  // Noise frames never converge, so they fail at their limit. The preload is a state that
+  // traffic can reach: every earlier frame failed at iteration 3. Phase one leaves every counter
+  // but STAT_REJECTS below all ones and phase two takes each one past it.
+  task automatic t_stats_sat();
+    localparam logic [31:0] TOP = '1;
+    dj_code_info code;
+    dj_frame noise[5];
+    longint unsigned flips[5];
+    longint unsigned later_flips;
+    logic [31:0] preload[$];
+    env.load_code(0, env.case_short);
+    code = env.code_of(0);
+
+    // flips of the noise frames from the model
+    foreach (noise[n]) begin
+      dj_cpl_t user;
+      noise[n] = env.random_frame(code.t, 24);
+      noise[n].kind = "noise";
+      user = model_result(0, 3, 0, noise[n]);
+      if (user.pass || user.iters != 5'd3) begin
+        tb_fail($sformatf("noise frame %0d: pass %0d after %0d iterations in the model", n,
+                          user.pass, user.iters));
+      end
+      flips[n] = 64'(user.flips);
+    end
+    later_flips = flips[1] + flips[2] + flips[3] + flips[4];
+    if (later_flips < 2) tb_fail($sformatf("noise frames flip only %0d bits", later_flips));
+
+    preload = '{TOP - 4, TOP - 4, TOP - 1, 32'(64'(TOP) - flips[0] - (later_flips + 1) / 2)};
+    for (int n = 0; n < 32; n++) preload.push_back((n == 3) ? TOP - 4 : 0);
+    preload_stats(preload);
+    expect_stats_from(preload);
+
+    // phase one: iterations 1 and 3, one reject
+    env.sink.set_mode(SINK_RANDOM);
+    env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+    env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    env.job_with_frame(env.desc(0, 3, 0, 1), noise[0]);
+    finish_traffic();
+    if (sb.corrected != flips[0]) tb_fail("phase one flip count differs from the model");
+    expect_stats_from(preload);
+    host.read_expect(REG_STAT_REJECTS, TOP, '1, "STAT_REJECTS at the top");
+
+    // phase two: four more at iteration 3, two at iteration 1, two rejects
+    for (int n = 0; n < 2; n++) begin
+      env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+      env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    end
+    for (int n = 1; n < 5; n++) env.job_with_frame(env.desc(0, 3, 0, 1), noise[n]);
+    finish_traffic();
+    if (sb.decoded != 8 || sb.fails != 5 || sb.hist[3] != 5 || sb.rejects != 3) begin
+      tb_fail($sformatf("%0d frames, %0d fails, %0d at iteration 3 and %0d rejects counted",
+                        sb.decoded, sb.fails, sb.hist[3], sb.rejects));
+    end
+    expect_stats_from(preload);
+    host.read_expect(REG_STAT_FRAMES, TOP, '1, "STAT_FRAMES saturated");
+    host.read_expect(REG_STAT_FAILS, TOP, '1, "STAT_FAILS saturated");
+    host.read_expect(REG_STAT_REJECTS, TOP, '1, "STAT_REJECTS saturated");
+    host.read_expect(REG_STAT_CORRECTED, TOP, '1, "STAT_CORRECTED saturated");
+    host.read_expect(REG_STAT_HIST + 12'(12), TOP, '1, "STAT_HIST[3] saturated");
+
+    // clear, then counting again from zero
+    host.write_expect(REG_CTRL, 1, RESP_OKAY, "CTRL clear");
+    sb.clear_stats();
+    env.check_stats();
+    env.job_with_frame(env.desc(7, 0, 0, 1), env.random_frame(64, 10));
+    env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    env.job_with_frame(env.desc(0, 3, 0, 1), noise[0]);
+    finish_traffic();
+    env.check_stats();
+  endtask
+
+  // decode results by result order, with the cycle each was seen
+  longint unsigned result_cycle[int unsigned];
+
+  task automatic record_results();
+    int unsigned seen;
+    seen = hd_monitor.done_count;
+    forever begin
+      @(negedge env.vif.clk);
+      while (seen != hd_monitor.done_count) result_cycle[seen++] = env.vif.cycle;
+    end
+  endtask
+
+  // One group of jobs, an optional head frame at limit 31 that never converges and then
+  // one-iteration frames. The cycles run from the first push to the last output beat.
+  task automatic r13_group(bit head, int quick, output longint unsigned cycles,
+                           output int unsigned first);
+    longint unsigned start;
+    env.wait_done();
+    env.wait_cycles(20);
+    first = sb.finished_q.size();
+    start = env.vif.cycle;
+    if (head) begin
+      dj_frame frame;
+      frame = env.random_frame(env.code_of(0).t, 24);
+      frame.kind = "noise";
+      env.job_with_frame(env.desc(0, 31, 0, 1), frame);
+    end
+    for (int n = 0; n < quick; n++) begin
+      env.job_with_frame(env.desc(0, 31, 0, 1), env.encoded_frame(0, 0.0, 1));
+    end
+    env.wait_done();
+    cycles = sb.last_output_cycle - start;
+  endtask
+
+  // result cycles of jobs first to first + count - 1, from the first result to the last
+  function longint unsigned result_span(int unsigned first, int count);
+    longint unsigned low;
+    longint unsigned high;
+    low = '1;
+    high = 0;
+    for (int n = 0; n < count; n++) begin
+      longint unsigned at;
+      at = result_cycle[sb.finished_q[first+n].done_order];
+      if (at < low) low = at;
+      if (at > high) high = at;
+    end
+    return high - low;
+  endfunction
+
+  // A long head frame keeps its hard-decision buffer while the partner slot's results fill the
+  // others, and the partner then waits for the head's output. Without that wait the group would
+  // take no less than the head frame alone followed by the quick frames' output at the rate of
+  // frames that wait in full buffers, which is the bound the loss is taken against.
+  task automatic t_r13();
+    localparam int QUICK = 12;
+    localparam int GROUPS = 3;
+    longint unsigned quick_cycles;
+    longint unsigned quick_span;
+    longint unsigned head_cycles;
+    longint unsigned mixed_cycles;
+    longint unsigned mixed_span;
+    longint unsigned output_gaps;
+    real mixed;
+    real bound;
+    real gap;
+    int unsigned first;
+    int hd_bufs;
+    int offset;
+    hd_bufs = int'(env.cfg.hd_bufs);
+    if (hd_bufs < 3) tb_fail($sformatf("%0d hard-decision buffers, the test needs 3", hd_bufs));
+    env.load_code(0, env.case_short);
+    fork
+      record_results();
+    join_none
+
+    r13_group(0, QUICK, quick_cycles, first);
+    quick_span = result_span(first, QUICK);
+    r13_group(1, 0, head_cycles, first);
+    if (sb.finished_q[first].seen_user[4:0] != 5'd31) tb_fail("head frame alone ended before its limit");
+
+    mixed_cycles = 0;
+    mixed_span = 0;
+    output_gaps = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      longint unsigned cycles;
+      dj_job head_job;
+      int ahead;
+      r13_group(1, QUICK, cycles, first);
+      mixed_cycles += cycles;
+      mixed_span += result_span(first + 1, QUICK);
+      head_job = sb.finished_q[first];
+      if (head_job.seen_user[4:0] != 5'd31) tb_fail($sformatf("%s ended before its limit", head_job.name()));
+
+      // every buffer but the head's holds a finished quick frame before the head's result
+      ahead = 0;
+      for (int n = 1; n <= QUICK; n++) begin
+        if (sb.finished_q[first+n].done_order < head_job.done_order) ahead++;
+      end
+      if (ahead != hd_bufs - 1) begin
+        tb_fail($sformatf("group %0d: %0d quick results before the head's, %0d buffers", group,
+                          ahead, hd_bufs));
+      end
+
+      // first beats of the quick frames that waited in full buffers
+      offset = sb.first_beat_cycles.size() - sb.finished_q.size();
+      output_gaps += sb.first_beat_cycles[offset+first+hd_bufs-1]
+                     - sb.first_beat_cycles[offset+first+1];
+    end
+    env.check_idle();
+
+    mixed = real'(mixed_cycles) / GROUPS;
+    gap = real'(output_gaps) / (GROUPS * (hd_bufs - 2));
+    bound = real'(head_cycles) + QUICK * gap;
+    $display("METRIC r13_cycles quick_alone %0d head_alone %0d mixed %.1f for %0d quick frames",
+             quick_cycles, head_cycles, mixed, QUICK);
+    $display("METRIC r13_partner_wait %.1f cycles per head frame, %0d quick results spread over %0d cycles alone and %.1f behind the head",
+             real'(mixed_span) / GROUPS - real'(quick_span), QUICK, quick_span,
+             real'(mixed_span) / GROUPS);
+    $display("METRIC r13_loss %.1f cycles per head frame (%.1f%%), group %.1f cycles against a bound of %.1f, buffered output %.1f cycles per frame",
+             mixed - bound, 100.0 * (mixed - bound) / bound, mixed, bound, gap);
+    $display("METRIC r13_cycles_per_frame mixed %.1f bound %.1f quick_alone %.1f",
+             mixed / (QUICK + 1), bound / (QUICK + 1), real'(quick_cycles) / QUICK);
   endtask
 endclass
