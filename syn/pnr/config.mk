@@ -31,8 +31,7 @@ SRAM_MACROS = \
   RM_IHPSG13_1P_64x64_c2_bm_bist \
   RM_IHPSG13_1P_256x64_c2_bm_bist \
   RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_2048x64_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
