@@ -460,6 +460,15 @@ few top-level gates (the idle AND and the LLR read enable). A top-level layout
 has not been run, so it has not been checked. The constraint file lists every
 net with its deadline and stops the flow on a unit port that has none.
 
+Deadlines count from the clock at the flops, which a balanced top-level clock
+tree delivers to every unit at the same time. The clock tree of a unit is taken
+as 0.6 ns at the slow corner, which is what the tree of dj_regs measured after
+clock tree synthesis (0.28 ns at the fast corner). This allowance is taken off
+the sender's output delay and added to every receiver's input delay. A sender
+therefore does not pay for its own tree out of its deadline, and the receiver
+gains its tree back at the capturing flop. A unit with a deeper tree pays the
+difference on its outputs and gains it on its inputs.
+
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
 
@@ -514,7 +523,8 @@ allowance, because each group sits beside the unit that owns it: AXI4-Lite and
 the encoder streams at dj_enc. ``test_en_i`` reaches every unit with a clock gate
 and is given its block budget of 2.5 ns plus the wire. The synchronized reset
 leaves the synchronizer flop at the top level and is given the flop class, the
-wire and 1.0 ns for a top-level tree, 3.5 ns in all.
+wire, the clock tree allowance and 1.0 ns for a top-level reset tree, 4.1 ns in
+all.
 
 The minimum delays split hold in the same way. A sender holds its port for
 0.3 ns after the edge (output delay -0.3 ns) and a receiver counts on no more

@@ -17,6 +17,12 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # the two units and the wire share one period.
 set wire 1.0
 
+# The deadline counts from the clock at the flops, which a balanced top-level tree gives
+# every unit at the same time. Each unit's own tree is taken as 0.6 ns at the slow corner
+# and added to both ends of a net, so a sender does not pay for its tree out of its share
+# while the receiver gains it at the capturing flop.
+set tree 0.6
+
 # deadline classes, from the logic each sender has after its flops in synthesis
 set flop 1.5
 set logic 3.0
@@ -139,7 +145,7 @@ set block_output_min 0.0
 # synchronizer flop into a top-level tree, which is given 1.0 ns beside the wire.
 set broadcast_inputs [subst {
   test_en_i [expr {2.5 + $wire}] $block_input_min
-  rst_ni [expr {$flop + $wire + 1.0}] $hold_edge
+  rst_ni [expr {$flop + $wire + $tree + 1.0}] $hold_edge
 }]
 
 proc unit_ports {name} {
@@ -165,13 +171,13 @@ foreach {deadline senders receivers} $nets {
 set budgeted {}
 dict for {port deadline} $input_max {
   set ports [unit_ports $port]
-  set_input_delay -clock clk -max [expr {$deadline + $wire}] $ports
+  set_input_delay -clock clk -max [expr {$deadline + $wire + $tree}] $ports
   set_input_delay -clock clk -min $hold_edge $ports
   lappend budgeted $port
 }
 dict for {port deadline} $output_max {
   set ports [unit_ports $port]
-  set_output_delay -clock clk -max [expr {$clk_period - $deadline}] $ports
+  set_output_delay -clock clk -max [expr {$clk_period - $deadline - $tree}] $ports
   set_output_delay -clock clk -min [expr {-$hold_edge}] $ports
   lappend budgeted $port
 }
