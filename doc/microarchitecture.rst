@@ -408,20 +408,22 @@ use them. A unit is run at the shipped size unless it synthesizes to more than
 40,000 cells, in which case it is run with fewer lanes and every other field of
 the build at its shipped value.
 
-=========== ===== ========================== ===================================
-Unit        Lanes Synthesized at these lanes Shipped size (whole-block synthesis)
-=========== ===== ========================== ===================================
-dj_part     10    86,502 cells               295,529 cells, 15 SRAM macros
-dj_enc      16    86,368 cells               124,040 cells, 3 SRAM macros
-dj_mexch    24    40,040 cells               94,524 cells
-=========== ===== ========================== ===================================
+=========== ===== ============== =============== ====================================
+Unit        Lanes Synthesized    Placed          Shipped size (whole-block synthesis)
+=========== ===== ============== =============== ====================================
+dj_part     10    87,046 cells   46,509 cells    295,529 cells, 15 SRAM macros
+dj_enc      16    86,368 cells   46,561 cells    124,040 cells, 3 SRAM macros
+dj_mexch    24    40,040 cells   32,488 cells    94,524 cells
+=========== ===== ============== =============== ====================================
 
-The cell counts at reduced lanes include the buffers that synthesis puts on
-pass-through wires (35,899 in dj_part, 41,835 in dj_enc and 6,733 in dj_mexch),
-which are removed before placement. Note that a RAM wrapper keeps an array of
-4,096 bits or fewer in flops, so the 10-lane partition and the 16-lane encoder
-contain no SRAM macro. The macro floorplan is exercised by dj_codetab, dj_llrin
-and dj_out, which run at the shipped size.
+Synthesis leaves a buffer on most pass-through wires, and the flow removes every
+buffer of the netlist before placement (47,226 in the 10-lane dj_part), so that
+repair buffers only the nets that need it. The dj_enc and dj_mexch counts are
+from the RTL before the RAM read latency change and have not been taken again.
+Note that a RAM wrapper keeps an array of 4,096 bits or fewer in flops, so the
+10-lane partition and the 16-lane encoder contain no SRAM macro. The macro
+floorplan is exercised by dj_codetab (28 macros), dj_llrin and dj_out (12
+macros), which run at the shipped size.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default

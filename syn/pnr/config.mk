@@ -16,9 +16,9 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# Synthesis puts a buffer on every pass-through wire (about 36,000 of the 86,500 cells of
-# the 10-lane partition). They are removed before placement, and repair buffers only the
-# nets that need it.
+# Synthesis leaves a buffer on most pass-through wires, so that buffers are 47,226 of the
+# 87,046 cells of the 10-lane partition. Every buffer is removed before placement, and
+# repair buffers only the nets that need it.
 export REMOVE_ABC_BUFFERS = 1
 
 # SRAM macros the RAM wrappers can instantiate
