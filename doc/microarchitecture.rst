@@ -505,7 +505,7 @@ Deadlines (ns)           Path
                          ``frame_ready_o`` and ``idle_o``
 5.0, 6.5                 ``m_out_ready_i``, dj_out ``hd_free_o``, ``cq_push_o``,
                          ``stat_valid_o`` and ``release_o``
-3.0, 5.5                 dj_part ``sign_o``, dj_synd ``sign_o``
+3.0, 6.5                 dj_part ``sign_o``, dj_synd ``sign_o``
 2.5, 5.5, 4.0, 4.5, 8.5  ``s_enc_i``, dj_enc ``acquire_o``, ``stray_err_o``,
                          ``code_err_o`` and ``len_err_o``
 5.0, 6.0                 ``m_enc_ready_i``, dj_enc ``release_o``
@@ -518,6 +518,10 @@ parts fits its share with under 0.1 ns. The encoder length error is formed from
 ``s_enc_i`` in about 7.1 ns, so ``len_err_o`` cannot meet its deadline of 8.5 ns
 after the 2.5 ns block budget, and dj_enc fails until the error is registered
 inside dj_enc, as dj_llrin registers its own.
+
+The dj_synd ``sign_o`` deadline of 6.5 ns comes from layout. Its two XNOR
+levels from ``sign_i`` reach across the unit and took 1.76 ns after clock tree
+synthesis, while dj_part takes ``sign_i`` straight into flops.
 
 The block ports keep the budgets of the block constraint file with no wire
 allowance, because each group sits beside the unit that owns it: AXI4-Lite and

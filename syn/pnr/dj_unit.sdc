@@ -93,7 +93,7 @@ set nets [subst {
   $logic {dj_part min1_o dj_part min2_o}  {dj_mexch min1_i dj_mexch min2_i}
   $flop  {dj_mexch min1_o dj_mexch min2_o dj_mexch owner_o}
          {dj_part merge_min1_i dj_part merge_min2_i dj_part merge_owner_i}
-  5.5    {dj_synd sign_o}  {dj_part sign_i}
+  6.5    {dj_synd sign_o}  {dj_part sign_i}
   $flop  {dj_synd result_valid_o dj_synd result_slot_o dj_synd result_ok_o dj_synd result_flips_o}
          {dj_sched synd_valid_i dj_sched synd_slot_i dj_sched synd_ok_i dj_sched synd_flips_i}
 
