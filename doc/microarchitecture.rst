@@ -434,7 +434,8 @@ channel of a twentieth of the core side, and at least 60 µm, between the pins
 and the nearest macro for the pin nets to reach the logic. Each macro keeps a
 halo of 30 µm. The supply pins of a macro
 are vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1
-grid, and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns.
+grid, and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq, where the queue
+entries would ask for more hold buffers than repair may insert.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist has no negative setup or recovery slack at
