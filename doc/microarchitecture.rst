@@ -427,15 +427,15 @@ macros), which run at the shipped size.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
-margin. The pins may sit on every track of all four edges, because the
-exchange units have more pins than every second track can take (6,347 on the
-24-lane dj_mexch). The macros are fenced away from every edge, which leaves a
-channel of a twentieth of the core side, and at least 60 µm, between the pins
-and the nearest macro for the pin nets to reach the logic. Each macro keeps a
-halo of 30 µm. The supply pins of a macro
-are vertical Metal4 bars, which Metal5 stripes cross and join to the TopMetal1
-grid, and VDDARRAY! is tied to VDD. Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq, where the queue
-entries would ask for more hold buffers than repair may insert.
+margin. The pins may sit on every track of all four edges, because the exchange
+units have more pins than every second track can take (6,347 on the 24-lane
+dj_mexch). The macros are fenced away from every edge, which leaves a channel
+of a twentieth of the core side, and at least 60 µm, between the pins and the
+nearest macro for the pin nets to reach the logic. Each macro keeps a halo of
+30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
+stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
+Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq, where the
+queue entries would ask for more hold buffers than repair may insert.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist has no negative setup or recovery slack at
@@ -470,7 +470,12 @@ clock tree synthesis (0.28 ns at the fast corner). This allowance is taken off
 the sender's output delay and added to every receiver's input delay. A sender
 therefore does not pay for its own tree out of its deadline, and the receiver
 gains its tree back at the capturing flop. A unit with a deeper tree pays the
-difference on its outputs and gains it on its inputs.
+difference on its outputs and gains it on its inputs. The allowance fits the
+small units (0.45 ns in dj_sched) but not the large ones. After clock tree
+synthesis at the slow corner the tree of the 10-lane dj_part reaches its flops
+after 1.0 to 2.4 ns, the macros of dj_out after up to 2.5 ns, and the flops and
+macros of dj_codetab after 2.1 to 4.2 ns, so those units miss their flop-class
+output deadlines by about the excess.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
