@@ -16,6 +16,10 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Synthesis leaves a buffer on most pass-through wires, so that buffers are 47,226 of the
+# 87,046 cells of the 10-lane partition. Every buffer is removed before placement, and
+# repair buffers only the nets that need it.
+export REMOVE_ABC_BUFFERS = 1
 
 # SRAM macros the RAM wrappers can instantiate
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -27,8 +31,7 @@ SRAM_MACROS = \
   RM_IHPSG13_1P_64x64_c2_bm_bist \
   RM_IHPSG13_1P_256x64_c2_bm_bist \
   RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_2048x64_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
@@ -43,11 +46,24 @@ export CORE_UTILIZATION = 35
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
 export CORE_MARGIN = 25
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# The exchange units carry more pins than every second track of the die edges can take
+# (6,347 on the 24-lane dj_mexch), so pins may sit on every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
+export MACRO_PLACE_HALO = 30 30
 
 # repair
 export HOLD_SLACK_MARGIN = 0.2
+# dj_jobq takes desc_i and cq_entry_i into every entry of its two queues, so 2,499 endpoints
+# lie within 0.2 ns of hold after clock tree synthesis (211 of them below zero). Repair may
+# insert buffers for at most a fifth of the instances and stops the flow there, so this unit
+# is repaired to 0.1 ns (741 endpoints).
+ifeq ($(PNR_UNIT),dj_jobq)
+export HOLD_SLACK_MARGIN = 0.1
+endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(PNR_DIR)/reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
