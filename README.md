@@ -160,35 +160,42 @@ rotate networks take 101,826 cells, dj_cnu 76,837 cells with 21,600 flops of row
 state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
-and one constraint file at 10.417 ns (microarchitecture, section Layout). Units
-past 40,000 cells are run with fewer lanes: dj_cnu, dj_enc_core and dj_mexch with
-20, dj_vnu and dj_agen with 40. Only four units have been run so far, on a
-loaded machine, and only dj_regs passes.
+and one constraint file at 10.417 ns (microarchitecture, section Layout). The
+partition (dj_part with its rotate networks, dj_vnu, dj_agen and dj_cnu) runs
+with 10 lanes, dj_enc as a whole with 16 and dj_mexch with 24. dj_regs,
+dj_jobq, dj_codetab, dj_stats, dj_llrin, dj_sched, dj_out and dj_synd run at the
+shipped size. The wiring between units is timed only by `make synth`. No unit
+has yet passed on the RTL with the registered RAM outputs. The runs below were
+made on a loaded machine; figures marked "clock tree" come from the flow's
+repair step with estimated wiring, not from a routed layout.
 
-| Unit | Size | Cells, macros | Routed | DRC | Setup, slow | Hold, fast | Verdict |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| dj_regs | shipped | 817, 0 | yes | 0 | +0.314 ns | +0.185 ns | pass |
-| dj_cnu | 20 lanes | 29,313, 4 | no, global route congestion | | +0.107 ns after clock tree | +0.200 ns after clock tree | fail |
-| dj_codetab | shipped | 13,467, 21 | not finished | | -5.43 ns after clock tree | -0.39 ns after clock tree | fail |
-| dj_stats | shipped | 6,924, 0 | not finished | | +0.724 ns after clock tree | +0.200 ns after clock tree | not decided |
+| Unit | Size | Cells, macros | Routed | Setup, slow | Hold, fast | Verdict |
+| --- | --- | --- | --- | --- | --- | --- |
+| dj_codetab | shipped | 18,171, 28 | no, stopped in global routing | -5.80 ns after clock tree (`gen_rd_data_o`) | -1.72 ns after clock tree | fail |
+| dj_out | shipped | 10,461, 12 | no, hold repair reached its buffer limit | -1.00 ns after clock tree (`stat_o`) | -0.11 ns after 3,013 hold buffers | fail |
+| dj_part | 10 lanes | 46,509, 0 | no, stopped in global routing | -0.98 ns after clock tree (`hd_we_o`) | +0.20 ns after clock tree | fail |
+| dj_jobq | shipped | 8,940, 0 | not finished | -0.06 ns after clock tree (`cq_head_o`) | +0.10 ns after clock tree | not decided |
+| dj_sched | shipped | 1,950, 0 | not finished, 2 router violations left while iterating | +0.001 ns after global routing | +0.009 ns after global routing | not decided |
+| dj_synd | shipped | 6,274, 0 | not finished | no violation after global routing | +0.21 ns after global routing | not decided |
+
+dj_regs, dj_stats, dj_llrin, dj_mexch and dj_enc have not been run on the
+present RTL and configuration.
 
 ## Known issues
 
-- `make pnr` does not pass. Four units were laid out, on a loaded machine, and
-  only dj_regs passes (table above). The 20-lane dj_cnu stops in global routing,
-  because the flow places its four sign-RAM macros against the die edge and the
-  edge pins cannot pass the narrow channels. dj_codetab fails setup by 5.43 ns
-  after clock tree synthesis at the generator RAM read, because the 2,048 x 64
-  macro takes about 9.2 ns from clock to data at the slow corner and the floorplan
-  spreads the unit's 21 macros over a 3.9 mm die, so that path needs a change in
-  the RTL (a register after a smaller macro, or 1,024-word macros at about
-  7.3 ns). The dj_stats and dj_codetab runs were stopped before detailed routing
-  finished. dj_jobq, dj_llrin, dj_enc_in, dj_enc_out, dj_enc_core, dj_out,
-  dj_synd, dj_sched, dj_shift, dj_vnu, dj_agen and dj_mexch have not been laid
-  out.
+- `make pnr` does not pass. Clock trees in the large units are far deeper than
+  the 0.6 ns the port budgets allow for them (1.0 to 2.4 ns in the 10-lane
+  dj_part, up to 2.5 ns to the dj_out macros and up to 4.2 ns in dj_codetab,
+  whose 28 macros spread over a die about 4 mm across at 35% utilization). That
+  causes the output misses of dj_part, dj_out and dj_codetab and hold violations
+  of up to -3.0 ns at the dj_out macro data inputs before repair. dj_codetab's
+  generator read also has about 4.1 ns of row select and wire after its flops.
+  Port budgets counted from each unit's own register clock and a denser macro
+  floorplan are the next steps. Each of dj_codetab, dj_out and dj_part has had
+  one attempt on the present RTL and configuration.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
-  data input, with an ideal clock (`make synth`). The 20-lane dj_cnu layout
-  repaired hold to +0.200 ns after clock tree synthesis but did not route.
+  data input, with an ideal clock (`make synth`), before any layout repairs
+  hold.
 - On the gate build, tests `clean` and `enc_loopback` take 615 and 624 cycles
   on the netlist against 596 and 606 on the RTL with the same seed. Every check
   passes on both, and the cause of the difference has not been found.
