@@ -131,33 +131,47 @@ figures come from the landed RTL.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
-| dj_part | 4 | 295,529 | 36,088 | 15 |
-| dj_enc | 1 | 124,040 | 14,365 | 3 |
-| dj_mexch | 1 | 94,524 | 13,441 | 0 |
-| dj_llrin | 1 | 28,210 | 1,795 | 52 |
+| dj_part | 4 | 303,042 | 36,085 | 15 |
+| dj_enc | 1 | 127,535 | 14,029 | 3 |
+| dj_mexch | 1 | 94,523 | 13,441 | 0 |
+| dj_llrin | 1 | 32,804 | 3,399 | 52 |
+| dj_codetab | 1 | 11,915 | 3,799 | 28 |
 | dj_jobq | 1 | 9,053 | 2,496 | 0 |
-| dj_codetab | 1 | 8,405 | 2,282 | 21 |
-| dj_stats | 1 | 6,238 | 1,176 | 0 |
-| dj_out | 1 | 5,792 | 1,029 | 12 |
+| dj_out | 1 | 6,453 | 1,356 | 12 |
+| dj_stats | 1 | 6,370 | 1,208 | 0 |
 | dj_synd | 1 | 5,467 | 168 | 0 |
-| dj_sched | 1 | 1,667 | 266 | 0 |
-| dj_regs | 1 | 663 | 129 | 0 |
+| dj_sched | 1 | 1,716 | 266 | 0 |
+| dj_regs | 1 | 679 | 130 | 0 |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
-| Block | | 1,466,188 and 206,674 buffers from repair | 181,501 | 148 |
+| Block | | 1,508,696 and 207,268 buffers from repair | 184,634 | 155 |
 
 | Figure | Value |
 | --- | --- |
-| cell and macro area before placement | 36.9 mm² |
-| worst setup slack, slow corner | +0.54 ns, no failing endpoint |
-| three worst setup paths | +0.537 ns from encoder input TDATA to the dj_enc_in gearbox, +0.610 ns from the same input to an ERR_STATUS bit in dj_regs, +0.792 ns from the generator RAM macro to the dj_enc_core engine register |
+| cell and macro area before placement | 37.7 mm² |
+| worst setup slack, slow corner | +0.85 ns, no failing endpoint |
+| three worst setup paths | +0.849 ns from encoder input TDATA to the dj_enc_in gearbox, +1.072 ns from the same input to the dj_enc_in ready register, +1.079 ns from the same input to the registered length error |
 | worst hold slack, fast corner, before hold repair | -0.29 ns at the data input of a dj_cnu sign SRAM |
 
-The decoder alone synthesizes to 1.34 million cells, about twice the plan's
-estimate of 600,000 to 800,000. The four partitions hold 81% of the cells and
-80% of the flops of the block, followed by dj_enc and dj_mexch for both cells and
-flops. Inside one partition, synthesized with its hierarchy kept, the twelve
-rotate networks take 101,826 cells, dj_cnu 76,837 cells with 21,600 flops of row
+The decoder alone synthesizes to 1.35 million cells, about twice the plan's
+estimate of 600,000 to 800,000. The four partitions hold 80% of the cells and
+78% of the flops of the block, followed by dj_enc and dj_mexch for both cells and
+flops. The macro count rose from 148 to 155 when the generator RAM moved from
+2,048-word to 1,024-word macros. Inside one partition, synthesized with its
+hierarchy kept before the RAM outputs were registered, the twelve rotate
+networks take 101,826 cells, dj_cnu 76,837 cells with 21,600 flops of row
 state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
+
+The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
+32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
+columns, code s4), because the shipped build and p2 are too large to build in
+Verilator here, while the gate build keeps every unit of the block in 164,398
+cells. Only the RAM and clock-gate wrappers stay behavioural. Tests `clean`,
+`random` (24 noisy frames, each compared with the model) and `enc_loopback`
+pass on the netlist, and the Icarus reset check of the whole netlist from X
+finds every control output known after reset, with an AXI4-Lite access and a
+stream beat in the first cycle after reset behaving as specified. The whole
+target took 24 min 39 s on a loaded machine, on the RTL before the encoder length
+error, the statistics read and the LLR read address were registered.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout). The
@@ -199,7 +213,7 @@ present RTL and configuration.
 - On the gate build, tests `clean` and `enc_loopback` take 615 and 624 cycles
   on the netlist against 596 and 606 on the RTL with the same seed. Every check
   passes on both, and the cause of the difference has not been found.
-- The decoder synthesizes to 1.34 million cells and the block to 1.47 million,
+- The decoder synthesizes to 1.35 million cells and the block to 1.51 million,
   about twice the plan's estimate of 600,000 to 800,000 for the decoder.
 - Coverage leaves a few points uncovered inside the 99 % figure (`make
   coverage`). Verilator 5.052 never counts a branch arm that ends in `return`, so the two
