@@ -118,6 +118,18 @@ termination, `make accuracy`):
 | 5,256 | split | 2 | 5.48 dB | 5.50 dB | 0.02 dB |
 | 5,256 | full | 5 | 4.97 dB | 5.03 dB | 0.06 dB |
 
+The approximate second minimum, so far in the model only, against the same
+floating-point model (same settings, offsets d chosen by the code builder; the
+5,256-bit full-mode row rests on few errors near its crossing and is the least
+precise):
+
+| Code | Mode | k | d | Approximate Eb/N0 | Gap to float (target at most 0.25 dB) | Loss to exact fixed point |
+| --- | --- | --- | --- | --- | --- | --- |
+| 2,048 | split | 2 | 14 | 4.92 dB | -0.01 dB | 0.03 dB |
+| 2,048 | full | 5 | 9 | 4.36 dB | 0.11 dB | 0.08 dB |
+| 5,256 | split | 2 | 14 | 5.47 dB | 0.01 dB | -0.02 dB |
+| 5,256 | full | 5 | 10 | 5.04 dB | 0.00 dB | 0.00 dB |
+
 Whole-block synthesis (`make synth`) maps the shipped build to IHP SG13G2 cells
 with Yosys and times it with OpenSTA against one constraint file
 (`syn/dj_ldpc.sdc`, 10.417 ns, minimum and maximum delays on every port). The
