@@ -118,10 +118,11 @@ termination, `make accuracy`):
 | 5,256 | split | 2 | 5.48 dB | 5.50 dB | 0.02 dB |
 | 5,256 | full | 5 | 4.97 dB | 5.03 dB | 0.06 dB |
 
-The approximate second minimum, so far in the model only, against the same
-floating-point model (same settings, offsets d chosen by the code builder; the
-5,256-bit full-mode row rests on few errors near its crossing and is the least
-precise):
+The approximate second minimum, so far in the model only, against the
+floating-point model of its own sweep run, whose float figures differ from the
+table above by up to 0.07 dB (same settings, offsets d chosen by the code
+builder). The 5,256-bit full-mode row rests on few errors near its crossing
+and is the least precise.
 
 | Code | Mode | k | d | Approximate Eb/N0 | Gap to float (target at most 0.25 dB) | Loss to exact fixed point |
 | --- | --- | --- | --- | --- | --- | --- |
