@@ -182,9 +182,9 @@ cells. Only the RAM and clock-gate wrappers stay behavioural. Tests `clean`,
 `random` (24 noisy frames, each compared with the model) and `enc_loopback`
 pass on the netlist, and the Icarus reset check of the whole netlist from X
 finds every control output known after reset, with an AXI4-Lite access and a
-stream beat in the first cycle after reset behaving as specified. The whole
-target took 24 min 39 s on a loaded machine, on the RTL before the encoder length
-error, the statistics read and the LLR read address were registered.
+stream beat in the first cycle after reset behaving as specified. On the
+landed RTL the whole target took 16 min 51 s on a loaded machine, with a peak of
+2.7 GB in the Verilator build of the netlist.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout). The
