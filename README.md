@@ -104,8 +104,8 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
 | proofs of ordering, ownership, loss and progress | pass | 6 of 6, all unbounded | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 26 min 23 s on an otherwise idle machine, of which 16 min 16 s in lint and the builds (179 checks passed, none failed) | `.ci/run` |
-| CI wall time on 2 cores | at most 120 minutes | not measured since the coverage and formal stages joined (49 min 43 s before they did). The 8-core run used 126 minutes of processor time, so about 65 minutes are expected | `.ci/run` under `taskset` |
+| CI wall time on an 8-core machine | at most 30 minutes | 71 min 19 s on a machine loaded with layout, synthesis and gate-level runs, of which 51 min 55 s in lint and the builds (180 checks passed, none failed); 26 min 23 s on an otherwise idle machine, measured before the RAM outputs were registered | `.ci/run` |
+| CI wall time on 2 cores | at most 120 minutes | not measured: a run under `taskset` was stopped after 45 minutes because the machine was loaded with layout runs, which would have made the figure meaningless. The 8-core run used about 126 minutes of processor time when last measured on an idle machine, so about 65 minutes are expected | `.ci/run` under `taskset` |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
@@ -220,6 +220,9 @@ present RTL and configuration.
   Port budgets counted from each unit's own register clock and a denser macro
   floorplan are the next steps. Each of dj_codetab, dj_out and dj_part has had
   one attempt on the present RTL and configuration.
+- The CI wall time on 2 cores has not been measured with the coverage and
+  formal stages in CI (row above); the 8-core figure of this tree was taken on
+  a loaded machine.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
