@@ -122,6 +122,14 @@ def db_text(value):
     return "n/a" if value is None else "%.2f dB" % value
 
 
+def gap_verdict(reference, value):
+    """Gap text, verdict and whether the 0.25 dB limit was missed or could not be judged."""
+    if reference is None or value is None:
+        return "n/a", "no crossing", True
+    gap = value - reference
+    return "%.2f dB" % gap, "yes" if gap <= 0.25 else "no", gap > 0.25
+
+
 def k_sweep(pool, name, full, fixed, shift, ebn0, ks, frames, jobs, log):
     """Best k at an Eb/N0 that gives enough frame errors to tell the values apart."""
     label = "float" if not fixed else "fixed llr_shift=%d" % shift
@@ -207,14 +215,8 @@ def main():
                                                        "float Eb/N0", "fixed Eb/N0", "gap", "within 0.25 dB"))
     failed = False
     for name, mode, k_float, k_fixed, shift, x_float, x_fixed in results:
-        if x_float is None or x_fixed is None:
-            gap_text, verdict = "n/a", "no crossing"
-            failed = True
-        else:
-            gap = x_fixed - x_float
-            gap_text = "%.2f dB" % gap
-            verdict = "yes" if gap <= 0.25 else "no"
-            failed |= gap > 0.25
+        gap_text, verdict, missed = gap_verdict(x_float, x_fixed)
+        failed |= missed
         print("%-6s %-5s %7d %7d %9d %14s %14s %8s %s" % (
             name, mode, k_float, k_fixed, shift, "%.2f dB" % x_float if x_float else "n/a",
             "%.2f dB" % x_fixed if x_fixed else "n/a", gap_text, verdict))
@@ -227,14 +229,8 @@ def main():
             "loss to fixed", "within 0.25 dB"))
     for name, mode, k_case, offset, shift, x_float, x_fixed, x_approx in approx_results:
         text = ["%.2f dB" % x if x is not None else "n/a" for x in (x_float, x_fixed, x_approx)]
-        if x_float is None or x_approx is None:
-            gap_text, verdict = "n/a", "no crossing"
-            failed = True
-        else:
-            gap = x_approx - x_float
-            gap_text = "%.2f dB" % gap
-            verdict = "yes" if gap <= 0.25 else "no"
-            failed |= gap > 0.25
+        gap_text, verdict, missed = gap_verdict(x_float, x_approx)
+        failed |= missed
         loss = "%.2f dB" % (x_approx - x_fixed) if x_approx is not None and x_fixed is not None else "n/a"
         print("%-6s %-5s %3d %3d %9d %12s %12s %12s %8s %14s %s" % (
             name, mode, k_case, offset, shift, text[0], text[1], text[2], gap_text, loss, verdict))
