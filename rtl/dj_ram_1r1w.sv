@@ -24,11 +24,16 @@ module dj_ram_1r1w #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  // Simulation takes the flop model unless a test build defines DJ_RAM_MACRO_SIM and links the
+  // kit's SRAM models, so that the macro branch can be run.
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit MACRO_BUILD = 1'b1;
+`elsif DJ_RAM_MACRO_SIM
+  localparam bit MACRO_BUILD = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACRO_BUILD = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACRO_BUILD && (DEPTH * WIDTH > 4096);
 
   // a read is registered once more after the array, so that a macro output meets only a flop
   logic read_pending_q;
