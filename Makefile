@@ -23,7 +23,7 @@ PYTHON ?= python3
 # with the synchronized reset so that nothing is ready while the block is in reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module dj_build_top
 
-.PHONY: all lint elab test test-shift test-model accuracy cases syn-part mutants mutants-ci mutants-equiv clean
+.PHONY: all lint elab test test-shift test-ram test-model accuracy cases syn-part mutants mutants-ci mutants-equiv clean
 
 all: lint elab test
 
@@ -62,10 +62,13 @@ elab:
 	  else echo "CHECK elab-$$b FAIL"; tail -40 $(BUILD_DIR)/elab-$$b.log; fail=1; fi; \
 	done; exit $$fail
 
-test: test-shift test-model test-top
+test: test-shift test-ram test-model test-top
 
 test-shift:
 	@dv/unit/shift/run.sh $(BUILD_DIR)/shift
+
+test-ram:
+	@dv/unit/ram/run.sh $(BUILD_DIR)/ram
 
 test-model:
 	@if $(PYTHON) dv/model/selftest.py > $(BUILD_DIR)/model-selftest.log 2>&1; \

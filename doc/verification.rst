@@ -638,6 +638,61 @@ mode, and a noiseless punctured frame can fail in split mode at 2 or 4
 partitions. The builder checks erasure recovery of punctured frames in full mode
 only.
 
+RAM wrappers
+------------
+
+Every simulation of the block takes the flop model of ``dj_ram_1r1w`` and
+``dj_ram_1rw``, so the macro branch is checked on its own by ``make test-ram``
+(``dv/unit/ram/run.sh``). The define ``DJ_RAM_MACRO_SIM`` selects the macro
+branch outside synthesis, and the SRAM models of the installed PDK
+(``$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog``, read with ``FUNCTIONAL``
+defined) are linked into one Verilator model that holds a checker for every
+wrapper shape of the shipped build. The models are never copied into the
+repository, and an unset ``PDK_ROOT`` or a missing model file fails the target.
+Their lint warnings are waived rule by rule, with reasons, in
+``dv/unit/ram/dj_ram_macros.vlt``.
+
+=========== ============ ==== ============================ ========================================
+Wrapper     Words x bits Mask Macros, rows x columns       Instances in the shipped build
+=========== ============ ==== ============================ ========================================
+dj_ram_1r1w 288 x 168    yes  1 x 6 of 512 x 32            ``u_codetab.u_shift_ram``
+dj_ram_1r1w 213 x 80     no   1 x 3 of 256 x 32            ``u_enc.u_out.u_info_ram``
+dj_ram_1r1w 72 x 80      no   1 x 3 of 256 x 32            ``u_out.g_hd[0..3].u_hd_ram``
+dj_ram_1r1w 54 x 400     no   1 x 13 of 64 x 32            ``u_llrin.g_ram[0..3].u_ram``
+dj_ram_1r1w 36 x 480     no   1 x 15 of 64 x 32            ``g_part[0..3].u_part.u_cnu.u_sign_ram``
+dj_ram_1rw  1280 x 432   yes  2 x 7 of 1,024 x 64          ``u_codetab.u_gen_ram``
+dj_ram_1rw  128 x 480    yes  1 x 8 of 256 x 64            ``u_codetab.u_dense_ram``
+=========== ============ ==== ============================ ========================================
+
+The instance list is kept in the testbench. The run script elaborates the
+shipped build with slang and a report module bound into both wrappers, which
+prints the shape and path of every wrapper instance, and ``ram-list`` fails when
+the two lists differ. A shape of the shipped build that the testbench lacks also
+fails a line of its own.
+
+Each checker compares the wrapper's output with a plain memory in the testbench,
+two cycles after the read. It writes every word once, reading the word written
+in the cycle before, and then runs 4,000 cycles of random reads and writes with
+idle runs of 1 to 8 cycles and reads of the word written in the cycle before.
+Masked shapes get a random bit mask on nine writes in ten. A port that is not
+enabled is driven with random addresses, data and masks (the single-port wrapper
+also with a random write enable). After a cycle without a read the output must
+hold its value. In the two-row tiling, the same word offset is written in both
+rows and read back to back, 64 times, followed by 1,000 back-to-back reads that
+alternate rows. A checker also fails when the wrapper did not take the macro
+branch for an array of more than 4,096 bits, or when its stimulus fell short of
+a full fill, a held output, a read of a just-written word, a masked write (masked
+shapes) or 1,000 row changes (two-row tiling). Each shape prints
+``CHECK ram-<words>x<bits>-<wrapper>[-mask] PASS|FAIL``, and the wrappers'
+assertions run with the macro branch as well.
+
+All seven shapes pass with seeds 1 to 3 (``dv/unit/ram/run.sh BUILD SEED``). A bit mask inverted on the masked two-port
+macros, planted in a copy of the tree, failed the three shapes that use those
+macros (288 x 168, 213 x 80 and 72 x 80), and the capture flops of one macro row
+loaded from the other failed 1280 x 432. The target took 112 s of wall time
+(49 s of CPU time) on a shared machine with a load average near 40
+(``make test-ram``).
+
 Accuracy
 --------
 
