@@ -686,10 +686,10 @@ shapes) or 1,000 row changes (two-row tiling). Each shape prints
 ``CHECK ram-<words>x<bits>-<wrapper>[-mask] PASS|FAIL``, and the wrappers'
 assertions run with the macro branch as well.
 
-All seven shapes pass with seeds 1 to 3 (``dv/unit/ram/run.sh BUILD SEED``). A bit mask inverted on the masked two-port
-macros, planted in a copy of the tree, failed the three shapes that use those
-macros (288 x 168, 213 x 80 and 72 x 80), and the capture flops of one macro row
-loaded from the other failed 1280 x 432. The target took 112 s of wall time
+All seven shapes pass with seeds 1 to 3 (``dv/unit/ram/run.sh BUILD SEED``). A
+bit mask inverted on the masked two-port macros, planted in a copy of the tree,
+failed the three shapes that use those macros (288 x 168, 213 x 80 and 72 x 80),
+and the capture flops of one macro row loaded from the other failed 1280 x 432. The target took 112 s of wall time
 (49 s of CPU time) on a shared machine with a load average near 40
 (``make test-ram``).
 
