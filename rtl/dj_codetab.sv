@@ -370,6 +370,7 @@ module dj_codetab
   logic [GEN_ADDR_W-1:0] gen_addr;
   logic [     GEN_W-1:0] gen_wdata;
   logic [     GEN_W-1:0] gen_wmask;
+  logic [     GEN_W-1:0] gen_rdata;
 
   always_comb begin
     if (gen_rd_en_i) begin
@@ -395,13 +396,32 @@ module dj_codetab
       .addr_i (gen_addr),
       .wdata_i(gen_wdata),
       .wmask_i(gen_wmask),
-      .rdata_o(gen_rd_data_o)
+      .rdata_o(gen_rdata)
   );
+
+  // The generator row is registered once more at the port, because the wrapper's macro-row
+  // select and the route across the macro field leave too little of the cycle for the encoder.
+  logic [1:0] gen_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_read_q <= '0;
+    end else begin
+      gen_read_q <= {gen_read_q[0], gen_rd_en_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_read_q[1]) begin
+      gen_rd_data_o <= gen_rdata;
+    end
+  end
 
   // dense-row RAM, bit m * lanes + lane of a row
   logic [DENSE_ADDR_W-1:0] dense_addr;
   logic [     DENSE_W-1:0] dense_wdata;
   logic [     DENSE_W-1:0] dense_wmask;
+  logic [     DENSE_W-1:0] dense_rdata;
 
   always_comb begin
     if (dense_rd_en_i) begin
@@ -429,8 +449,25 @@ module dj_codetab
       .addr_i (dense_addr),
       .wdata_i(dense_wdata),
       .wmask_i(dense_wmask),
-      .rdata_o(dense_rd_data_o)
+      .rdata_o(dense_rdata)
   );
+
+  // dense rows are registered at the port for the same route
+  logic [1:0] dense_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dense_read_q <= '0;
+    end else begin
+      dense_read_q <= {dense_read_q[0], dense_rd_en_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dense_read_q[1]) begin
+      dense_rd_data_o <= dense_rdata;
+    end
+  end
 
 `ifndef SYNTHESIS
   initial assert ((1 << PART_BITS) == PARTS);

@@ -75,12 +75,13 @@ module dj_enc_core
   logic                   start;
   logic                   fix_busy_q;
   logic                   g_valid_q;
+  logic                   t_valid_q;
   logic                   e_valid_q;
   logic                   acc_full_q;
   logic                   i_word_clk;
 
   assign last_row = run_q && (row_q == i_word_q.z - 1'b1);
-  assign acc_pending = run_q || g_valid_q || e_valid_q || acc_full_q;
+  assign acc_pending = run_q || g_valid_q || t_valid_q || e_valid_q || acc_full_q;
 
   // a waiting host write to an encoder RAM holds the next codeword back, which gives it its gap;
   // the codeword before must find the fix register free by the time the new first row lands
@@ -120,10 +121,8 @@ module dj_enc_core
   assign gen_rd_row_o  = row_q;
 
   // generator stage: the row is in the RAM
-  logic         g_first_q;
-  logic         g_last_q;
-  dj_enc_word_t g_word_q;
-  logic         g_word_clk;
+  logic g_first_q;
+  logic g_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,18 +136,41 @@ module dj_enc_core
     end
   end
 
+  // table stage: the row crosses dj_codetab into its port register
+  logic         t_first_q;
+  logic         t_last_q;
+  dj_enc_word_t t_word_q;
+  logic         t_word_clk;
+  logic         load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+      t_first_q <= 1'b0;
+      t_last_q  <= 1'b0;
+    end else begin
+      t_valid_q <= g_valid_q;
+      t_first_q <= g_first_q;
+      t_last_q  <= g_last_q;
+    end
+  end
+
+  // The record is taken from stage I while its first row is in stage G. The next codeword may
+  // replace the stage I record at that same edge when Z = 2.
   dj_clkgate #(
       .BITS($bits(dj_enc_word_t))
-  ) u_g_word_gate (
+  ) u_t_word_gate (
       .clk_i    (clk_i),
-      .en_i     (run_q && (row_q == '0)),
+      .en_i     (g_valid_q && g_first_q),
       .test_en_i(test_en_i),
-      .clk_o    (g_word_clk)
+      .clk_o    (t_word_clk)
   );
 
-  always_ff @(posedge g_word_clk) begin
-    g_word_q <= i_word_q;
+  always_ff @(posedge t_word_clk) begin
+    t_word_q <= i_word_q;
   end
+
+  assign load = t_valid_q && t_first_q;
 
   // engine stage: generator row and rotated columns meet the accumulators
   logic [ENGINE_GEN_W-1:0] gen_mask;
@@ -158,9 +180,6 @@ module dj_enc_core
   logic [         Z_W-1:0] e_z_q;
   logic [        NB_W-1:0] e_kb_q;
   logic [        MB_W-1:0] e_mb_q;
-  logic                    load;
-
-  assign load = g_valid_q && g_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,13 +190,13 @@ module dj_enc_core
       e_kb_q    <= '0;
       e_mb_q    <= '0;
     end else begin
-      e_valid_q <= g_valid_q;
-      e_first_q <= g_first_q;
-      e_last_q  <= g_last_q;
-      if (g_valid_q) begin
-        e_z_q  <= g_word_q.z;
-        e_kb_q <= g_word_q.kb;
-        e_mb_q <= g_word_q.mb;
+      e_valid_q <= t_valid_q;
+      e_first_q <= t_first_q;
+      e_last_q  <= t_last_q;
+      if (t_valid_q) begin
+        e_z_q  <= t_word_q.z;
+        e_kb_q <= t_word_q.kb;
+        e_mb_q <= t_word_q.mb;
       end
     end
   end
@@ -190,7 +209,7 @@ module dj_enc_core
     end
   end
 
-  // The row read in stage I leaves the RAM's output register in stage E, which is the only
+  // The row read in stage I leaves dj_codetab's port register in stage E, which is the only
   // register in front of the sums.
   assign e_gen = gen_rd_data_i[ENGINE_GEN_W-1:0] & gen_mask;
 
@@ -213,7 +232,7 @@ module dj_enc_core
     logic [LANES-1:0] turned;
     logic             engine_clk;
 
-    assign load_col = load && (NB_W'(col) < g_word_q.kb);
+    assign load_col = load && (NB_W'(col) < t_word_q.kb);
     assign turn_col = e_valid_q && !e_last_q && (NB_W'(col) < e_kb_q);
     assign turned   = {engine_q[col][LANES-2:0], |(engine_q[col] & lane_top)} & lane_live;
 
@@ -295,7 +314,7 @@ module dj_enc_core
   );
 
   always_ff @(posedge acc_word_clk) begin
-    acc_word_q <= g_word_q;
+    acc_word_q <= t_word_q;
   end
 
   assign acc_move = acc_full_q && !fix_busy_q;
@@ -337,6 +356,7 @@ module dj_enc_core
   dj_enc_word_t                            fix_word_q;
   logic         [ NFIX_MAX-1:0]            pending_q;
   logic                                    dense_read_q;
+  logic                                    dense_table_q;
   logic                                    dense_valid_q;
   logic                                    taken_q;
   logic         [ROW_SEL_W-1:0]            next_row;
@@ -361,12 +381,14 @@ module dj_enc_core
     if (!rst_ni) begin
       pending_q     <= '0;
       dense_read_q  <= 1'b0;
+      dense_table_q <= 1'b0;
       dense_valid_q <= 1'b0;
       fix_busy_q    <= 1'b0;
       taken_q       <= 1'b0;
     end else begin
       dense_read_q  <= dense_rd_en_o;
-      dense_valid_q <= dense_read_q;
+      dense_table_q <= dense_read_q;
+      dense_valid_q <= dense_table_q;
       if (acc_move) begin
         pending_q  <= differ;
         fix_busy_q <= 1'b1;
@@ -414,7 +436,7 @@ module dj_enc_core
   end
 
   assign par_valid_o = fix_busy_q && !taken_q && (pending_q == '0) && !dense_read_q
-      && !dense_valid_q;
+      && !dense_table_q && !dense_valid_q;
   assign par_word_o = fix_word_q;
   assign parity_o = fix_q;
   assign busy_o = run_q || (pending_q != '0);
@@ -431,8 +453,10 @@ module dj_enc_core
       word_valid_i && !word_ready_o |=> word_valid_i && $stable(word_i));
   // verilog_format: on
 
-  stage_not_written_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !stage_we_i);
+  // A column written in the load cycle lands at the same edge, so the engines still take the
+  // column before it.
+  stage_not_written_before_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |=> !stage_we_i ##1 !stage_we_i);
 
   accumulators_free_at_first_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
