@@ -53,6 +53,17 @@ register what it needs when the job starts. Shifts live in a two-port RAM with
 one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
 column slot. The row is read in stage I and is available in stage F.
 
+The generator and dense-row RAMs are read only by the encoder, and their rows
+are registered once more at the dj_codetab port (432 and 480 flops in the
+shipped build, loaded two cycles after a read), so each leaves the unit from a
+flop with nothing after it. In the first layout of dj_codetab the generator row
+spent about 4.1 ns in the wrapper's macro-row select and on wire across the
+macro field after its capture flops, which left the encoder too little of the
+cycle. A generator or dense row therefore reaches the encoder in the third cycle
+after its read. The shift row is not registered again, because the shift RAM is
+one macro row deep in every build and nothing follows its capture flops inside
+the unit.
+
 A commit is answered one cycle after it reaches dj_codetab. The shadow's
 validation, a multiply and a set of compares behind a 16-way bank select, is
 registered in that cycle, because in one cycle with dj_regs' address decode and
@@ -327,9 +338,9 @@ Codeword flow
    beat. The fix register is given back when its last column has been read.
 
 The information RAM holds three codewords (intake, engines, output), which is
-enough because a codeword enters only after the one before it has loaded the
-engines, and the engines load only when the fix register will be free for the
-codeword they leave.
+enough because a codeword enters only after the engines have taken the one
+before it, and the engines take a codeword only when the fix register will be
+free for the codeword they leave.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~
@@ -339,37 +350,47 @@ Stage Work
 ===== ==============================================================================
 I     generator row ``t`` is read (``gen_rd_*``); row 0 of a codeword can follow row
       ``Z - 1`` of the previous one in the next cycle
-G     the macro reads the row into the RAM wrapper's output register; on row 0 every
-      engine ``j < Kb`` loads from staging
+G     the macro reads the row into the RAM wrapper's capture flops
+T     the wrapper's macro-row select and the route across dj_codetab into its port
+      register; on row 0 every engine ``j < Kb`` loads from staging
 E     the row is masked to ``j < Kb`` and ``m < Mb``; each accumulator adds the XOR over
       engines of generator bit and engine column; engines rotate by one lane
 ===== ==============================================================================
 
-The generator RAM (1,280 words, two rows of 1,024-word macros) takes up to
-7.4 ns from clock to data at the slow corner, so stage G is given entirely to the
-macro, which ends at the wrapper's output flops. Stage E starts from those flops
-and holds the wrapper's row select, the mask and the sums, and dj_enc_core has
-no register of its own for the row. The RAM is read in every cycle of a
-codeword, so in stage E of row ``t`` its output holds row ``t``. Every sum is a
-balanced XOR tree over the 71 engines. On row 0 the accumulators load the sum
-instead of adding to it, and in that cycle the previous codeword's accumulators
-move to the fix register.
+The three cycles after the read each have a budget of their own. The generator
+RAM (1,280 words, two rows of 1,024-word macros) takes up to 7.4 ns from clock
+to data at the slow corner, so stage G is given entirely to the macro and ends
+at the wrapper's capture flops. Stage T is spent inside dj_codetab on the row select
+and the wire to the port register, about 4.1 ns in its first layout. Stage E
+starts from that register, whose port is in the flop class, so dj_enc has
+7.917 ns for the mask, the sums and the accumulator update, with no register of
+its own for the row. Every sum is a balanced XOR tree over the 71 engines. The
+RAM is read in every cycle of a codeword, so in stage E of row ``t`` the port
+holds row ``t``. On row 0 the accumulators load the sum instead of adding to it,
+and in that cycle the previous codeword's accumulators move to the fix register.
+
+The engines load in stage T of row 0, three cycles after they take the record.
+When two codewords follow without a gap, the previous codeword's last row is in
+stage E in that cycle and needs the engines unchanged until its edge. The first
+column of the next codeword can reach staging in that same cycle at the
+earliest, and it lands at the load edge, so the engines still take the column
+before it.
 
 Throughput
 ~~~~~~~~~~
 
 With the input always valid and the output always ready, a codeword takes ``Z``
 cycles in the engines, about ``Kb + 2`` cycles in the intake and ``Kb + Mb + 5``
-cycles in the output, plus up to ``|F| + 3`` cycles of dense rows, which are
-read one per cycle and added two cycles after their read. The output holds the
-fix register until its last parity column, so a code whose output walk is longer
-than ``Z`` runs at the output's rate.
+cycles in the output, plus up to ``|F| + 4`` cycles of dense rows, which are
+read one per cycle and added in the third cycle after their read. The output
+holds the fix register until its last parity column, so a code whose output walk
+is longer than ``Z`` runs at the output's rate.
 
 ====================================== ===================== ==========
 Code                                   Bound by              Target
 ====================================== ===================== ==========
 2,048 bits, Z = 64, Nb = 32, Mb = 6    engines, 64 cycles    72 cycles
-5,256 bits, Z = 73, Nb = 72, Mb = 6    output, about 80      160 cycles
+5,256 bits, Z = 73, Nb = 72, Mb = 6    output, about 81      160 cycles
 ====================================== ===================== ==========
 
 Host writes
@@ -382,7 +403,8 @@ while generator rows of a codeword are being read and while dense rows are still
 to be read, so the write goes in at the gap between two codewords, and its
 response follows. A read that is still in flight when ``enc_busy_i`` falls is not
 disturbed, because the RAM wrapper takes the macro output at the edge of the
-write and holds it until the next read. The wait is at most ``Z + 12`` cycles.
+write and holds it until the next read, and the dj_codetab port register takes
+it from there one cycle later. The wait is at most ``Z + 12`` cycles.
 
 Storage
 ~~~~~~~
