@@ -41,8 +41,8 @@ module dj_llrin
   localparam int unsigned TOTAL_W = NSHORT_W + 1;
   localparam int unsigned RECORD_W = $clog2(BUFS + 1);
 
-  // RAM layout of the column slots of a buffer
-  localparam int unsigned LOW_W = dj_idx_w(CFG) - 1;
+  // RAM layout of the column slots of a buffer, with no extra region for a power of two
+  localparam int unsigned LOW_W = $clog2(SLOTS + 1) - 1;
   localparam int unsigned EXTRA = SLOTS - (1 << LOW_W);
   localparam int unsigned EXTRA_W = dj_clog2(EXTRA);
 
@@ -460,7 +460,7 @@ module dj_llrin
   // rest of every buffer sits in the range of the unused buffer number BUFS.
   function automatic logic [ADDR_W-1:0] llr_addr(input logic [LLR_BUF_W-1:0] buffer,
                                                  input logic [COL_W-1:0] slot);
-    if (slot[LOW_W]) begin
+    if (EXTRA > 0 && slot[LOW_W]) begin
       return ADDR_W'(BUFS << LOW_W) | (ADDR_W'(buffer) << EXTRA_W) | ADDR_W'(slot[EXTRA_W-1:0]);
     end
     return ADDR_W'({buffer, slot[LOW_W-1:0]});
@@ -615,8 +615,8 @@ module dj_llrin
 
 `ifndef SYNTHESIS
   initial begin
-    assert (BUFS < (1 << LLR_BUF_W) && EXTRA > 0 && (BUFS << EXTRA_W) <= (1 << LOW_W));
-    assert ((BUFS << LOW_W) + ((BUFS - 1) << EXTRA_W) + EXTRA <= DEPTH);
+    assert (BUFS < (1 << LLR_BUF_W) && (EXTRA == 0 || (BUFS << EXTRA_W) <= (1 << LOW_W)));
+    assert ((BUFS << LOW_W) + ((EXTRA == 0) ? 0 : ((BUFS - 1) << EXTRA_W) + EXTRA) <= DEPTH);
   end
 
   logic [NB_W:0] words_q;
