@@ -331,7 +331,7 @@ class dj_enc_driver;
           vif.s_enc.tuser.start = word.start;
           vif.s_enc.tuser.code  = SLOT_W'(word.slot);
         end else begin
-          vif.s_enc.tuser = word.random_user ? 4'($urandom) : '0;
+          vif.s_enc.tuser = word.random_user ? 4'(tb_random()) : '0;
           if (!word.start) vif.s_enc.tuser.start = 0;
         end
         vif.s_enc.tlast  = (beat == word.driven.size() - 1);
@@ -522,7 +522,8 @@ class dj_enc_env;
       for (int n = 0; n < ENC_DATA_W; n++) begin
         int position;
         position = beat * ENC_DATA_W + n;
-        word.driven[beat][n] = (position < word.info.size()) ? word.info[position] : 1'($urandom);
+        word.driven[beat][n] = (position < word.info.size()) ? word.info[position]
+                                                             : 1'(tb_random());
       end
     end
     if (beats_delta < 0) word.kind = "short";
@@ -537,7 +538,9 @@ class dj_enc_env;
     word.slot = urange(0, 7);
     word.kind = "stray";
     word.driven = new[beats];
-    foreach (word.driven[beat]) word.driven[beat] = {$urandom, $urandom, $urandom, $urandom};
+    foreach (word.driven[beat]) begin
+      word.driven[beat] = {tb_random(), tb_random(), tb_random(), tb_random()};
+    end
     return word;
   endfunction
 

@@ -329,9 +329,12 @@ class dj_enc_tests;
     foreach (image[w]) begin
       if (image[w].region == 2 && image[w].index % 16 == 0 && chance(40) && good.size() < 8) begin
         tab_word_t spoiled;
+        int unsigned flip;
         good.push_back(image[w]);
         spoiled = image[w];
-        spoiled.data[6*urange(0, info.kb-1)+urange(0, info.mb-1)] ^= 1'b1;
+        flip = 6 * urange(0, info.kb - 1);
+        flip += urange(0, info.mb - 1);
+        spoiled.data[flip] ^= 1'b1;
         bad.push_back(spoiled);
       end
     end
@@ -340,9 +343,11 @@ class dj_enc_tests;
     foreach (image[w]) begin
       if (image[w].region == 3 && image[w].index == target) begin
         tab_word_t spoiled;
+        int unsigned flip;
         good.push_back(image[w]);
         spoiled = image[w];
-        spoiled.data[urange(0, info.z-1)] ^= 1'b1;
+        flip = urange(0, info.z - 1);
+        spoiled.data[flip] ^= 1'b1;
         bad.push_back(spoiled);
         break;
       end
@@ -506,7 +511,7 @@ class dj_enc_tests;
     for (int round = 0; round < 2; round++) begin
       longint unsigned taken_cycle;
       bit taken;
-      env.vif.s_enc.tdata = {$urandom, $urandom, $urandom, $urandom};
+      env.vif.s_enc.tdata = {tb_random(), tb_random(), tb_random(), tb_random()};
       env.vif.s_enc.tuser.start = (round == 0);
       env.vif.s_enc.tuser.code = 3'd2;
       env.vif.s_enc.tlast = 1;

@@ -271,7 +271,7 @@ class dj_env;
     bit tx[];
     dj_code_info code;
     code = code_of(slot);
-    model.encode(slot, $urandom, zero, info, tx);
+    model.encode(slot, tb_random(), zero, info, tx);
     if (tx.size() != code.t || info.size() != code.kout) begin
       tb_fail($sformatf("model encode of slot %0d gave %0d/%0d bits, code %s", slot,
                         info.size(), tx.size(), code.describe()));

@@ -42,20 +42,39 @@ package dj_tb_pkg;
     $finish;
   endfunction
 
+  // The testbench draws from a generator of its own (SplitMix64). The checkers bound into the
+  // RTL draw from $urandom every cycle and the netlist has none of them, so with $urandom the
+  // stimulus of one seed would differ between the RTL and the netlist.
+  longint unsigned random_state;
+
+  function automatic void tb_seed(int unsigned seed);
+    random_state = 64'(seed);
+  endfunction
+
+  function automatic int unsigned tb_random();
+    longint unsigned mixed;
+    random_state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = random_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
   function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return (high <= low) ? low : low + ($urandom % (high - low + 1));
+    return (high <= low) ? low : low + (tb_random() % (high - low + 1));
   endfunction
 
   function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
+    return (tb_random() % 100) < percent;
   endfunction
 
   // standard normal sample, Box-Muller
   function automatic real gauss();
     real u1;
     real u2;
-    u1 = (real'($urandom) + 1.0) / 4294967297.0;
-    u2 = real'($urandom) / 4294967296.0;
+    u1 = (real'(tb_random()) + 1.0) / 4294967297.0;
+    u2 = real'(tb_random()) / 4294967296.0;
     return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
   endfunction
 
@@ -1040,7 +1059,7 @@ package dj_tb_pkg;
         beats_total = beats;
         frame.driven = new[beats * LLR_BEAT_LLRS];
         foreach (frame.driven[n]) begin
-          frame.driven[n] = (n < frame.llr.size()) ? frame.llr[n] : byte'($urandom);
+          frame.driven[n] = (n < frame.llr.size()) ? frame.llr[n] : byte'(tb_random());
         end
         started = 0;
         dropped = 0;

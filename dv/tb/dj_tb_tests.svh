@@ -428,7 +428,7 @@ class dj_tests;
       tab_word_t word;
       word.region = addresses[n] >> 12;
       word.index = addresses[n] & 32'hfff;
-      word.data = $urandom;
+      word.data = tb_random();
       env.write_words(1, '{word}, refused);
       total += refused;
     end
@@ -1116,7 +1116,7 @@ class dj_tests;
     env.wait_cycles(2);
 
     // a start beat offered through reset and through the table load
-    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'($urandom);
+    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'(tb_random());
     env.vif.s_llr.tdata = held;
     env.vif.s_llr.tuser = 1;
     env.vif.s_llr.tlast = 0;
@@ -1146,7 +1146,7 @@ class dj_tests;
     env.wait_done();
 
     // a stray beat offered through reset is neither taken nor counted while the queue is empty
-    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'($urandom);
+    for (int lane = 0; lane < LLR_BEAT_LLRS; lane++) held[8*lane+:8] = 8'(tb_random());
     frame = env.random_frame(LLR_BEAT_LLRS, 60);
     frame.first_user = 0;
     fill_driven(frame, 1, held);

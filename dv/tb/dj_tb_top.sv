@@ -75,6 +75,40 @@ module dj_tb_top;
     end
   end
 
+  // Port trace for the gate-level comparison, one line per cycle at the falling edge, where
+  // every input has been driven and every output has settled. Output payloads are written as
+  // zero while their VALID is low, because they come from flops without reset.
+  int trace_file;
+
+  initial begin
+    string path;
+    if ($value$plusargs("PORT_TRACE=%s", path)) begin
+      trace_file = $fopen(path, "w");
+      if (trace_file == 0) tb_fail({"cannot open the port trace ", path});
+    end
+  end
+
+  always @(negedge clk) begin
+    dj_axil_rsp_t axil_rsp;
+    dj_out_axis_t m_out;
+    dj_enc_out_axis_t m_enc;
+    if (trace_file != 0) begin
+      axil_rsp = tb_if.axil_rsp;
+      if (!axil_rsp.b_valid) axil_rsp.b_resp = RESP_OKAY;
+      if (!axil_rsp.r_valid) begin
+        axil_rsp.r_data = '0;
+        axil_rsp.r_resp = RESP_OKAY;
+      end
+      m_out = tb_if.m_out.tvalid ? tb_if.m_out : '0;
+      m_enc = tb_if.m_enc.tvalid ? tb_if.m_enc : '0;
+      $fdisplay(trace_file, "%0d %h %h %h %h %h %h %h %h %h %h %h %h", tb_if.cycle, tb_if.rst_n,
+                tb_if.axil_req, axil_rsp, tb_if.irq, tb_if.s_llr, tb_if.s_llr_ready, m_out,
+                tb_if.m_out_ready, tb_if.s_enc, tb_if.s_enc_ready, m_enc, tb_if.m_enc_ready);
+    end
+  end
+
+  final if (trace_file != 0) $fclose(trace_file);
+
 `ifndef DJ_GATE
   // no enable while idle; host accesses and the cycles right after them are excluded
   always @(negedge clk) begin
@@ -118,6 +152,7 @@ module dj_tb_top;
     test_name = name;
     #1 tb_if.rst_n = 0;
     void'($urandom(seed));
+    tb_seed(seed);
     env = new(tb_if, CFG);
     env.seed = seed;
     tests = new(env);
