@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# usage: syn/gate/gate.sh BUILD_DIR [synth|build|test|reset ...]
+# usage: syn/gate/gate.sh BUILD_DIR [synth|rtl|build|test|reset ...]
 set -u -o pipefail
 
 build=$(mkdir -p "${1:?build folder}" && cd "$1" && pwd) || exit 1
 shift
 self=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 cd "$(dirname "$self")/../.."
-steps=("${@:-synth build test reset}")
+steps=("${@:-synth rtl build test reset}")
 steps=(${steps[*]})
 export TMPDIR=/tmp
 
@@ -138,6 +138,23 @@ SCRIPT
   grep -E '^ +[0-9]+ +[0-9.]* *cells$|Number of cells' "$build/cells.rpt" | tail -1
 }
 
+# the project's testbench on the RTL of the same build, for the port traces
+build_rtl_tb() {
+  [ -n "${GATE_VERILATOR:-}" ] && [ -n "${GATE_TB_SOURCES:-}" ] \
+    || fail "GATE_VERILATOR and GATE_TB_SOURCES are set by make gate"
+  local rtl=$build/rtl
+  mkdir -p "$rtl"
+  rm -f "$rtl/dj_tb"
+  echo "gate: RTL testbench build, log in $rtl/build.log"
+  # shellcheck disable=SC2086
+  $GATE_VERILATOR +define+$cfg -Mdir "$rtl/obj" -o ../dj_tb "${files[@]}" $GATE_TB_SOURCES \
+    dv/tb/dj_model_bridge.c > "$rtl/build.log" 2>&1
+  [ -x "$rtl/dj_tb" ] || {
+    grep -E '%(Error|Warning)' "$rtl/build.log" | head -30
+    fail "RTL testbench build"
+  }
+}
+
 # the project's testbench built on the netlist
 build_tb() {
   [ -s "$flat" ] || fail "no flat netlist, run the synth step first"
@@ -172,12 +189,33 @@ test_netlist() {
   [ -x "$tb/dj_tb" ] || fail "no netlist testbench, run the build step first"
   local log=$tb/$name-$seed.log
   echo "gate: test $name seed $seed, log in $log"
+  rm -f "$tb/$name-$seed.trace"
   timeout "${GATE_TIMEOUT:-3600}" "$tb/dj_tb" +TEST="$name" +SEED="$seed" \
-    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$tb/$name-$seed.job" \
+    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$tb/$name-$seed.job" +PORT_TRACE="$tb/$name-$seed.trace" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
   local status=$?
   grep -E '^(STATS|CHECKS|ENC|TEST)' "$log"
   [ "$status" -eq 0 ] && grep -q "^TEST $name PASS" "$log" || fail "test $name, exit $status"
+}
+
+# the same test on the RTL, whose port trace must equal the netlist's in every cycle
+trace_check() {
+  local name=$1
+  local rtl=$build/rtl
+  local netlist_trace=$build/tb/$name-$seed.trace
+  [ -x "$rtl/dj_tb" ] || fail "no RTL testbench, run the rtl step first"
+  [ -s "$netlist_trace" ] || fail "no netlist trace of test $name, run the test step first"
+  local log=$rtl/$name-$seed.log
+  rm -f "$rtl/$name-$seed.trace"
+  echo "gate: test $name seed $seed on the RTL, log in $log"
+  timeout "${GATE_TIMEOUT:-3600}" "$rtl/dj_tb" +TEST="$name" +SEED="$seed" \
+    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$rtl/$name-$seed.job" +PORT_TRACE="$rtl/$name-$seed.trace" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  local status=$?
+  grep -E '^(STATS|TEST)' "$log"
+  [ "$status" -eq 0 ] && grep -q "^TEST $name PASS" "$log" || fail "RTL test $name, exit $status"
+  python3 syn/gate/trace_diff.py "$rtl/$name-$seed.trace" "$netlist_trace" \
+    || fail "port traces of test $name differ"
 }
 
 # the netlist started from x in Icarus, control outputs and first transfers after reset
@@ -223,19 +261,37 @@ reset_check() {
 # each step runs in its own process under time
 case ${steps[0]} in
   @synth) synth; exit ;;
+  @rtl) build_rtl_tb; exit ;;
   @build) build_tb; exit ;;
   @test-*) test_netlist "${steps[0]#@test-}"; exit ;;
+  @trace-*) trace_check "${steps[0]#@trace-}"; exit ;;
   @reset) reset_check; exit ;;
 esac
 
+# The RTL testbench build runs next to synthesis, which is mostly one process.
 status=0
+rtl_job=""
 for step in "${steps[@]}"; do
   case $step in
-    synth) run_step synth || exit 1 ;;
+    synth)
+      if [[ " ${steps[*]} " == *" rtl "* ]]; then
+        run_step rtl &
+        rtl_job=$!
+      fi
+      run_step synth || { [ -n "$rtl_job" ] && wait "$rtl_job"; exit 1; }
+      ;;
+    rtl)
+      if [ -n "$rtl_job" ]; then
+        wait "$rtl_job" || status=1
+      else
+        run_step rtl || status=1
+      fi
+      ;;
     build) run_step build || status=1 ;;
     test)
       for name in "${tests[@]}"; do
         run_step "test-$name" || status=1
+        run_step "trace-$name" || status=1
       done
       ;;
     reset) run_step reset || status=1 ;;
