@@ -66,12 +66,42 @@ for cell in sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2; do
 done
 
 # The RAM and clock-gate wrappers stay black boxes in the netlist. The test simulates them
-# with their RTL models and the reset check with their synthesis view.
+# with their RTL models and the reset check with their synthesis view, and both take the
+# macro branch of the RAM wrappers with the kit's SRAM models.
 wrappers=(dj_ram_1r1w dj_ram_1rw dj_clkgate)
 wrapper_files=()
 for module in "${wrappers[@]}"; do
   wrapper_files+=("rtl/$module.sv")
 done
+
+# every macro the RAM wrappers can place, with the behavioural cores behind them
+sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+sram_models=(
+  RM_IHPSG13_2P_64x32_c2
+  RM_IHPSG13_2P_256x32_c2_bm_bist
+  RM_IHPSG13_2P_512x32_c2_bm_bist
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_2P_core_behavioral_ideal
+  RM_IHPSG13_2P_core_behavioral_bm_bist_ideal
+  RM_IHPSG13_1P_64x64_c2_bm_bist
+  RM_IHPSG13_1P_256x64_c2_bm_bist
+  RM_IHPSG13_1P_512x64_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist
+  RM_IHPSG13_1P_core_behavioral_bm_bist
+)
+sram_files=()
+sram_missing=()
+for model in "${sram_models[@]}"; do
+  if [ -f "$sram/$model.v" ]; then
+    sram_files+=("$sram/$model.v")
+  else
+    sram_missing+=("$model.v")
+  fi
+done
+
+need_sram() {
+  [ "${#sram_missing[@]}" -eq 0 ] || fail "kit SRAM models missing in $sram: ${sram_missing[*]}"
+}
 
 synth() {
   command -v yosys > /dev/null || fail "yosys not found"
@@ -158,6 +188,7 @@ build_rtl_tb() {
 # the project's testbench built on the netlist
 build_tb() {
   [ -s "$flat" ] || fail "no flat netlist, run the synth step first"
+  need_sram
   [ -n "${GATE_VERILATOR:-}" ] && [ -n "${GATE_TB_SOURCES:-}" ] \
     || fail "GATE_VERILATOR and GATE_TB_SOURCES are set by make gate"
   local tb=$build/tb
@@ -171,15 +202,29 @@ build_tb() {
     [[ $file == dv/tb/* && $file != */dj_tb_activity.sv ]] && sources+=("$file")
   done
 
+  # DJ_RAM_MACRO_SIM selects the wrappers' macro branch, and FUNCTIONAL the zero-delay view
+  # of the kit models, whose timing-check nets Verilator leaves undriven. The kit models'
+  # lint waivers are those of the RAM wrapper test.
   echo "gate: testbench build, log in $tb/build.log"
   # shellcheck disable=SC2086
-  $GATE_VERILATOR +define+DJ_GATE +define+$cfg -Mdir "$tb/obj" -o ../dj_tb \
-    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 syn/gate/dj_gate.vlt rtl/dj_pkg.sv \
+  $GATE_VERILATOR +define+DJ_GATE +define+$cfg +define+DJ_RAM_MACRO_SIM +define+FUNCTIONAL \
+    -Mdir "$tb/obj" -o ../dj_tb -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+    syn/gate/dj_gate.vlt dv/unit/ram/dj_ram_macros.vlt rtl/dj_pkg.sv "${sram_files[@]}" \
     "${wrapper_files[@]}" "$flat" "${sources[@]}" dv/tb/dj_model_bridge.c > "$tb/build.log" 2>&1
   [ -x "$tb/dj_tb" ] || {
     grep -E '%(Error|Warning)' "$tb/build.log" | head -30
     fail "testbench build"
   }
+
+  # the macros in the model, against the wrapper instances over 4,096 bits in the netlist
+  local rams placed large
+  rams=$(python3 syn/gate/rams.py "$netlist") || fail "RAM list of the netlist"
+  sed 's/^/gate: RAM /' <<< "$rams"
+  large=$(awk '$4 > 4096' <<< "$rams" | wc -l)
+  placed=$(cat "$tb/obj"/*.h | grep -o 'g_[0-9]*x[0-9]*__DOT__u_macro' | sort -u \
+    | sed 's/__DOT__u_macro//' | tr '\n' ' ')
+  echo "gate: macro shapes in the netlist testbench: ${placed:-none}"
+  [ "$large" -eq 0 ] || [ -n "$placed" ] || fail "$large RAMs over 4,096 bits and no macro model"
 }
 
 # one top-level test on the netlist
@@ -234,13 +279,12 @@ reset_check() {
     >> "$reset/ports.log" 2>&1 || fail "port map"
   [ -s "$reset/dj_gate_controls.svh" ] || fail "no control list"
 
-  # SYNTHESIS gives the wrappers' synthesis view, so the RAMs and the clock gate start at x
-  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+  # SYNTHESIS gives the wrappers' synthesis view, so the RAMs and the clock gate start at x,
+  # and it takes the macro branch like DJ_RAM_MACRO_SIM
+  need_sram
   echo "gate: Icarus compile, log in $reset/compile.log"
-  iverilog -g2012 -DSYNTHESIS -o "$reset/reset.vvp" -s dj_gate_reset_tb -I "$reset" -y "$sram" \
-    "${wrapper_files[@]}" "$netlist" "$cells" "$cell_udps" \
-    "$sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
-    "$sram/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v" \
+  iverilog -g2012 -DSYNTHESIS -DFUNCTIONAL -o "$reset/reset.vvp" -s dj_gate_reset_tb -I "$reset" \
+    "${wrapper_files[@]}" "$netlist" "$cells" "$cell_udps" "${sram_files[@]}" \
     syn/gate/dj_gate_reset_tb.sv > "$reset/compile.log" 2>&1 || {
     head -20 "$reset/compile.log"
     fail "Icarus compile"
@@ -270,6 +314,14 @@ esac
 
 # The RTL testbench build runs next to synthesis, which is mostly one process.
 status=0
+if [[ " ${steps[*]} " == *" build "* || " ${steps[*]} " == *" reset "* ]]; then
+  if [ "${#sram_missing[@]}" -eq 0 ]; then
+    echo "CHECK gate-sram-models PASS (${#sram_files[@]} files in $sram)"
+  else
+    echo "CHECK gate-sram-models FAIL (missing in $sram: ${sram_missing[*]})"
+    status=1
+  fi
+fi
 rtl_job=""
 for step in "${steps[@]}"; do
   case $step in
