@@ -42,6 +42,17 @@ export CORNERS = slow fast
 
 # floorplan and power
 export CORE_UTILIZATION = 35
+# Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros (28, 52 and 12), which
+# cannot be spread like cells. At 35% the die of dj_codetab grew to about 4 mm across with
+# a clock tree 4 ns deep, so these cores are sized to the macros with their halos and the
+# edge channel. The fill is the highest at which the macro placer still finds a valid
+# arrangement (dj_out failed at 50%).
+ifeq ($(PNR_UNIT),dj_codetab)
+export CORE_UTILIZATION = 50
+endif
+ifneq ($(filter $(PNR_UNIT),dj_out dj_llrin),)
+export CORE_UTILIZATION = 40
+endif
 # The core ring takes 16.5 um outside the core. The platform margin of 17.5 um leaves the
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
 export CORE_MARGIN = 25

@@ -1,7 +1,7 @@
 # worst slack and timed endpoints per check and corner, on the extracted parasitics
 set checks {
-  setup    max {clk {gated clock}}
-  hold     min {clk {gated clock}}
+  setup    max {clk clk_io {gated clock}}
+  hold     min {clk clk_io {gated clock}}
   recovery max asynchronous
   removal  min asynchronous
 }

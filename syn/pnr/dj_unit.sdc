@@ -1,15 +1,37 @@
 set clk_period 10.417
 set clk_port [get_ports clk_i]
 
-create_clock -name clk -period $clk_period $clk_port
-set_clock_uncertainty -setup 0.25 [get_clocks clk]
-set_clock_uncertainty -hold 0.05 [get_clocks clk]
-
 if {[info exists ::env(DESIGN_NAME)]} {
   set unit $::env(DESIGN_NAME)
 } else {
   set unit [get_name [current_design]]
 }
+
+# The top-level tree is balanced so that the flops of every unit see one insertion delay.
+# Every port budget therefore counts from a virtual clock that reaches the port when this
+# unit's own tree reaches its flops. Each figure is the largest latency to a flop or macro
+# clock pin after clock tree synthesis in the flow report 4_clock_latency.rpt, at the slow
+# and at the fast corner, taken with the same floorplan as the full run.
+set latencies {
+  dj_regs    {0.592 0.271}
+  dj_jobq    {0.903 0.531}
+  dj_sched   {0.451 0.227}
+}
+if {![dict exists $latencies $unit]} {
+  error "no clock latency for $unit"
+}
+lassign [dict get $latencies $unit] latency_slow latency_fast
+
+create_clock -name clk -period $clk_period $clk_port
+create_clock -name clk_io -period $clk_period
+set_clock_uncertainty -setup 0.25 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 0.05 [get_clocks {clk clk_io}]
+
+# The latency is given as source latency, because the flow drops the network latency of
+# a virtual clock after clock tree synthesis. One source latency holds at both corners, so
+# the slow figure is set and every minimum delay is moved by the fast corner's difference.
+set_clock_latency -source $latency_slow [get_clocks clk_io]
+set fast_shift [expr {$latency_slow - $latency_fast}]
 
 # A net between units is cut at both ends. Its deadline is the time after the clock edge
 # by which the sender drives its port. The sender sees the rest of the period as output
@@ -17,22 +39,15 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # the two units and the wire share one period.
 set wire 1.0
 
-# The deadline counts from the clock at the flops, which a balanced top-level tree gives
-# every unit at the same time. Each unit's own tree is taken as 0.6 ns at the slow corner
-# and added to both ends of a net, so a sender does not pay for its tree out of its share
-# while the receiver gains it at the capturing flop.
-set tree 0.6
-
 # deadline classes, from the logic each sender has after its flops in synthesis
 set flop 1.5
 set logic 3.0
 set late 4.5
 
-# The minimum delays keep the same split for hold. A sender holds its port 0.3 ns past
-# the edge and a receiver counts on no more. The input is timed against the receiver's
-# propagated clock, so the value stands for the sender's own clock tree at the fast
-# corner, and a smaller one would only buy delay cells on every input flop.
-set hold_edge 0.3
+# The minimum delays keep the same split for hold. A sender holds its port 0.1 ns past
+# the clock at its flops, about the clock to output delay of a flop at the fast corner
+# (0.13 ns for sg13g2_dfrbpq_1), and a receiver counts on no more.
+set hold_edge 0.1
 
 # Each entry gives the deadline, the sending ports and the receiving ports as unit and
 # port pairs. A port in several entries takes the earliest deadline as sender and the
@@ -61,8 +76,8 @@ set nets [subst {
   $flop  {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
 
   $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
-  4.5    {dj_regs stats_addr_o}  {dj_stats rd_addr_i}
-  8.5    {dj_stats rd_data_o}  {dj_regs stats_rdata_i}
+  4.5    {dj_regs stats_addr_o dj_regs stats_rd_o}  {dj_stats rd_addr_i dj_stats rd_en_i}
+  $flop  {dj_stats rd_data_o}  {dj_regs stats_rdata_i}
 
   $flop  {dj_llrin len_err_o dj_llrin stray_err_o}  {dj_regs err_event_i}
   $logic {dj_llrin idle_o dj_out idle_o}  {dj_regs idle_i}
@@ -118,7 +133,7 @@ set nets [subst {
   $logic {dj_enc dense_rd_en_o dj_enc dense_rd_row_o}  {dj_codetab dense_rd_en_i dj_codetab dense_rd_row_i}
   4.0    {dj_enc stray_err_o}  {dj_regs err_event_i}
   4.5    {dj_enc code_err_o}  {dj_regs err_event_i}
-  8.5    {dj_enc len_err_o}  {dj_regs err_event_i}
+  $flop  {dj_enc len_err_o}  {dj_regs err_event_i}
 }]
 
 # block ports keep the block budget, because each sits beside the unit that owns it
@@ -145,7 +160,7 @@ set block_output_min 0.0
 # synchronizer flop into a top-level tree, which is given 1.0 ns beside the wire.
 set broadcast_inputs [subst {
   test_en_i [expr {2.5 + $wire}] $block_input_min
-  rst_ni [expr {$flop + $wire + $tree + 1.0}] $hold_edge
+  rst_ni [expr {$flop + $wire + 1.0}] $hold_edge
 }]
 
 proc unit_ports {name} {
@@ -169,37 +184,41 @@ foreach {deadline senders receivers} $nets {
 }
 
 set budgeted {}
+proc budget_input {ports max_delay min_delay} {
+  global fast_shift
+  set_input_delay -clock clk_io -max $max_delay $ports
+  set_input_delay -clock clk_io -min [expr {$min_delay - $fast_shift}] $ports
+}
+proc budget_output {ports max_delay min_delay} {
+  global fast_shift
+  set_output_delay -clock clk_io -max $max_delay $ports
+  set_output_delay -clock clk_io -min [expr {$min_delay + $fast_shift}] $ports
+}
+
 dict for {port deadline} $input_max {
-  set ports [unit_ports $port]
-  set_input_delay -clock clk -max [expr {$deadline + $wire + $tree}] $ports
-  set_input_delay -clock clk -min $hold_edge $ports
+  budget_input [unit_ports $port] [expr {$deadline + $wire}] $hold_edge
   lappend budgeted $port
 }
 dict for {port deadline} $output_max {
-  set ports [unit_ports $port]
-  set_output_delay -clock clk -max [expr {$clk_period - $deadline - $tree}] $ports
-  set_output_delay -clock clk -min [expr {-$hold_edge}] $ports
+  budget_output [unit_ports $port] [expr {$clk_period - $deadline}] [expr {-$hold_edge}]
   lappend budgeted $port
 }
 foreach {port delay} $block_inputs {
   set ports [unit_ports $port]
   if {[llength $ports] == 0} continue
-  set_input_delay -clock clk -max $delay $ports
-  set_input_delay -clock clk -min $block_input_min $ports
+  budget_input $ports $delay $block_input_min
   lappend budgeted $port
 }
 foreach {port delay min_delay} $broadcast_inputs {
   set ports [unit_ports $port]
   if {[llength $ports] == 0} continue
-  set_input_delay -clock clk -max $delay $ports
-  set_input_delay -clock clk -min $min_delay $ports
+  budget_input $ports $delay $min_delay
   lappend budgeted $port
 }
 foreach {port delay} $block_outputs {
   set ports [unit_ports $port]
   if {[llength $ports] == 0} continue
-  set_output_delay -clock clk -max $delay $ports
-  set_output_delay -clock clk -min $block_output_min $ports
+  budget_output $ports $delay $block_output_min
   lappend budgeted $port
 }
 
