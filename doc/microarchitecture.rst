@@ -446,7 +446,21 @@ macros), which run at the shipped size.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
-margin. The pins may sit on every track of all four edges, because the exchange
+margin. Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros, so
+their core is sized to the macros with their halos and the edge channel
+instead. dj_codetab is filled to 50% and dj_llrin and dj_out to 40%, the most
+that still leaves the macro placer a valid arrangement. At 35% the die of
+dj_codetab was about 4 mm across and its clock tree 4.2 ns deep.
+
+=========== ====== ============== ===============
+Unit        Macros Macro area     Cell area
+=========== ====== ============== ===============
+dj_codetab  28     5.34 mm²       0.35 mm²
+dj_llrin    52     2.74 mm²       0.55 mm²
+dj_out      12     1.16 mm²       0.17 mm²
+=========== ====== ============== ===============
+
+The other units contain no macro at the sizes they are laid out at. The pins may sit on every track of all four edges, because the exchange
 units have more pins than every second track can take (6,347 on the 24-lane
 dj_mexch). The macros are fenced away from every edge, which leaves a channel
 of a twentieth of the core side, and at least 60 µm, between the pins and the
@@ -482,19 +496,45 @@ few top-level gates (the idle AND and the LLR read enable). A top-level layout
 has not been run, so it has not been checked. The constraint file lists every
 net with its deadline and stops the flow on a unit port that has none.
 
-Deadlines count from the clock at the flops, which a balanced top-level clock
-tree delivers to every unit at the same time. The clock tree of a unit is taken
-as 0.6 ns at the slow corner, which is what the tree of dj_regs measured after
-clock tree synthesis (0.28 ns at the fast corner). This allowance is taken off
-the sender's output delay and added to every receiver's input delay. A sender
-therefore does not pay for its own tree out of its deadline, and the receiver
-gains its tree back at the capturing flop. A unit with a deeper tree pays the
-difference on its outputs and gains it on its inputs. The allowance fits the
-small units (0.45 ns in dj_sched) but not the large ones. After clock tree
-synthesis at the slow corner the tree of the 10-lane dj_part reaches its flops
-after 1.0 to 2.4 ns, the macros of dj_out after up to 2.5 ns, and the flops and
-macros of dj_codetab after 2.1 to 4.2 ns, so those units miss their flop-class
-output deadlines by about the excess.
+Deadlines count from the clock at the flops. The top-level clock tree must be
+balanced so that the latest flop or macro clock pin of every unit is reached
+at the same time, within 0.1 ns at the slow corner and 0.05 ns at the fast
+corner. That skew is not budgeted apart and comes out of the clock uncertainty
+(0.25 ns for setup, 0.05 ns for hold). Every port budget of a unit is
+therefore referenced to a virtual clock whose source latency is the unit's own
+insertion delay, taken as the largest latency to a flop or macro clock pin
+after clock tree synthesis (report ``4_clock_latency.rpt`` of the flow, rising
+edge, maximum). A unit with a deep tree pays nothing for it at its ports,
+while its earlier flops capture inputs earlier and launch outputs earlier by
+the skew within the unit.
+
+The flow drops the network latency of a virtual clock after clock tree
+synthesis, so the figure is given as source latency, which every later stage
+keeps. The timing reports show it in the line ``clock network delay (ideal)``
+under ``clock clk_io``, at the start of a path from an input and at the
+required time of a path to an output. One source latency applies at both
+corners, so the slow figure is set, and every minimum delay is moved by the
+difference between the slow and the fast figure, which references hold to the
+fast tree. A figure is taken from a run to the clock tree result, without the
+timing repair of that step, with the floorplan of the full run. The constraint
+file stops the flow on a unit without a figure.
+
+=========== ============= ============= ==================
+Unit        Latency, slow Latency, fast Skew in the unit,
+                                        slow
+=========== ============= ============= ==================
+dj_part     2.398 ns      1.590 ns      0.545 ns
+dj_regs     0.592 ns      0.271 ns      0.014 ns
+dj_codetab  3.710 ns      2.575 ns      1.515 ns
+dj_jobq     0.903 ns      0.531 ns      0.057 ns
+dj_stats    0.709 ns      0.400 ns      0.142 ns
+dj_llrin    3.321 ns      2.188 ns      0.666 ns
+dj_enc      2.338 ns      1.332 ns      0.378 ns
+dj_out      2.087 ns      1.278 ns      0.358 ns
+dj_synd     0.840 ns      0.403 ns      0.068 ns
+dj_sched    0.451 ns      0.227 ns      0.032 ns
+dj_mexch    1.793 ns      1.108 ns      0.298 ns
+=========== ============= ============= ==================
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
@@ -523,47 +563,48 @@ Deadlines (ns)           Path
 1.5, 4.0                 dj_jobq ``cq_count_o``, dj_regs ``cq_pop_o``
 3.0, 7.0                 dj_regs ``tab_req_o``, dj_codetab ``tab_req_ready_o``,
                          ``tab_rsp_err_o`` and ``enc_hold_o``
-4.0, 4.5, 8.5            AXI4-Lite read address, dj_regs ``stats_addr_o``, dj_stats
-                         ``rd_data_o``
+4.0, 4.5                 AXI4-Lite read address, dj_regs ``stats_addr_o`` into the
+                         dj_stats read register
+4.0, 5.5                 AXI4-Lite read handshake and the reset, dj_regs ``stats_rd_o``
+                         into the dj_stats read enable
 2.5, 5.0                 ``s_llr_i``, dj_llrin ``job_ready_o``
 3.0, 5.0, 5.5, 5.0       dj_llrin ``frame_valid_o``, dj_sched ``adm_valid_o``,
                          ``frame_ready_o`` and ``idle_o``
 5.0, 6.5                 ``m_out_ready_i``, dj_out ``hd_free_o``, ``cq_push_o``,
                          ``stat_valid_o`` and ``release_o``
 3.0, 6.5                 dj_part ``sign_o``, dj_synd ``sign_o``
-2.5, 5.5, 4.0, 4.5, 8.5  ``s_enc_i``, dj_enc ``acquire_o``, ``stray_err_o``,
-                         ``code_err_o`` and ``len_err_o``
+2.5, 5.5, 4.0, 4.5       ``s_enc_i``, dj_enc ``acquire_o``, ``stray_err_o`` and
+                         ``code_err_o``
 5.0, 6.0                 ``m_enc_ready_i``, dj_enc ``release_o``
 ======================== ===============================================================
 
-Two chains leave almost nothing to spare. In synthesis the AXI4-Lite read
-address takes 0.2 ns through dj_regs, 2.7 ns through the dj_stats read
-multiplexer and 0.6 ns into the dj_regs read data register, so each of the three
-parts fits its share with under 0.1 ns. The encoder length error is formed from
-``s_enc_i`` in about 7.1 ns, so ``len_err_o`` cannot meet its deadline of 8.5 ns
-after the 2.5 ns block budget, and dj_enc fails until the error is registered
-inside dj_enc, as dj_llrin registers its own.
+The statistics read data and the encoder length error leave flops, so
+``rd_data_o`` of dj_stats and ``len_err_o`` of dj_enc are in the flop class.
+The statistics read enable ``stats_rd_o`` is the AR handshake of dj_regs, whose
+ready is gated by the reset, so it is formed from the reset at 3.5 ns through
+the reset fanout and two gates. Its deadline of 5.5 ns comes from layout, where
+4.5 ns left it 0.63 ns short after global routing, and dj_stats only enables its
+read register with it.
 
 The dj_synd ``sign_o`` deadline of 6.5 ns comes from layout. Its two XNOR
 levels from ``sign_i`` reach across the unit and took 1.76 ns after clock tree
 synthesis, while dj_part takes ``sign_i`` straight into flops.
 
 The block ports keep the budgets of the block constraint file with no wire
-allowance, because each group sits beside the unit that owns it: AXI4-Lite and
+allowance, counted from the same virtual clock, because each group sits beside
+the unit that owns it: AXI4-Lite and
 ``irq_o`` at dj_regs, the LLR stream at dj_llrin, the output stream at dj_out and
 the encoder streams at dj_enc. ``test_en_i`` reaches every unit with a clock gate
 and is given its block budget of 2.5 ns plus the wire. The synchronized reset
 leaves the synchronizer flop at the top level and is given the flop class, the
-wire, the clock tree allowance and 1.0 ns for a top-level reset tree, 4.1 ns in
-all.
+wire and 1.0 ns for a top-level reset tree, 3.5 ns in all.
 
 The minimum delays split hold in the same way. A sender holds its port for
-0.3 ns after the edge (output delay -0.3 ns) and a receiver counts on no more
-(input delay 0.3 ns). The receiver times its inputs against its own propagated
-clock, so the 0.3 ns stand for the clock tree of the sender at the fast corner,
-which delays its outputs by about as much. A smaller value would only add delay
-cells in front of every input flop. The block ports keep their minimum delays of
-0.3 ns in and 0 ns out, and the reset has 0.3 ns.
+0.1 ns after the clock at its flops (output delay -0.1 ns) and a receiver
+counts on no more (input delay 0.1 ns). The value is about the clock to output
+delay of a flop at the fast corner (0.13 ns for sg13g2_dfrbpq_1), so an output
+straight from a flop needs no delay cell beyond its own skew. The block ports
+keep their minimum delays of 0.3 ns in and 0 ns out, and the reset has 0.1 ns.
 
 The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths from
 ``tab_req_ready_i``, because a write waits for the table only when it targets

@@ -13,9 +13,17 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # clock pin after clock tree synthesis in the flow report 4_clock_latency.rpt, at the slow
 # and at the fast corner, taken with the same floorplan as the full run.
 set latencies {
+  dj_part    {2.398 1.590}
   dj_regs    {0.592 0.271}
+  dj_codetab {3.710 2.575}
   dj_jobq    {0.903 0.531}
+  dj_stats   {0.709 0.400}
+  dj_llrin   {3.321 2.188}
+  dj_enc     {2.338 1.332}
+  dj_out     {2.087 1.278}
+  dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
+  dj_mexch   {1.793 1.108}
 }
 if {![dict exists $latencies $unit]} {
   error "no clock latency for $unit"
@@ -76,7 +84,8 @@ set nets [subst {
   $flop  {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
 
   $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
-  4.5    {dj_regs stats_addr_o dj_regs stats_rd_o}  {dj_stats rd_addr_i dj_stats rd_en_i}
+  4.5    {dj_regs stats_addr_o}  {dj_stats rd_addr_i}
+  5.5    {dj_regs stats_rd_o}  {dj_stats rd_en_i}
   $flop  {dj_stats rd_data_o}  {dj_regs stats_rdata_i}
 
   $flop  {dj_llrin len_err_o dj_llrin stray_err_o}  {dj_regs err_event_i}
