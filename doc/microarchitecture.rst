@@ -448,9 +448,10 @@ The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
 margin. Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros, so
 their core is sized to the macros with their halos and the edge channel
-instead. dj_codetab is filled to 50% and dj_llrin and dj_out to 40%, the most
-that still leaves the macro placer a valid arrangement. At 35% the die of
-dj_codetab was about 4 mm across and its clock tree 4.2 ns deep.
+instead. dj_codetab is filled to 50% (3.4 mm across) and dj_llrin and dj_out
+to 40% (3.1 mm and 1.9 mm), because the macro placer found no arrangement for
+dj_out at 50%. At 35% the die of dj_codetab was about 4 mm across and its
+clock tree 4.2 ns deep.
 
 =========== ====== ============== ===============
 Unit        Macros Macro area     Cell area
@@ -468,7 +469,13 @@ nearest macro for the pin nets to reach the logic. Each macro keeps a halo of
 30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq, where the
-queue entries would ask for more hold buffers than repair may insert.
+queue entries would ask for more hold buffers than repair may insert. The
+write data of the dj_out macros comes straight from ``hd_data_i``, and the
+macros need 0.40 ns of hold at the fast corner. While inputs were counted from
+an ideal clock, that data arrived about 1.2 ns before the macro clock pins, so
+repair ran into its buffer limit. Counted from the unit's insertion delay the
+macro clock pins lie within the unit's skew of the figure, and hold repair
+after clock tree synthesis finishes without reaching the limit.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist has no negative setup or recovery slack at
@@ -510,8 +517,8 @@ the skew within the unit.
 
 The flow drops the network latency of a virtual clock after clock tree
 synthesis, so the figure is given as source latency, which every later stage
-keeps. The timing reports show it in the line ``clock network delay (ideal)``
-under ``clock clk_io``, at the start of a path from an input and at the
+keeps. The timing reports show it in the line ``clock network delay`` below
+``clock clk_io (rise edge)``, at the start of a path from an input and at the
 required time of a path to an output. One source latency applies at both
 corners, so the slow figure is set, and every minimum delay is moved by the
 difference between the slow and the fast figure, which references hold to the

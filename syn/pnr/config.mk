@@ -45,8 +45,8 @@ export CORE_UTILIZATION = 35
 # Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros (28, 52 and 12), which
 # cannot be spread like cells. At 35% the die of dj_codetab grew to about 4 mm across with
 # a clock tree 4 ns deep, so these cores are sized to the macros with their halos and the
-# edge channel. The fill is the highest at which the macro placer still finds a valid
-# arrangement (dj_out failed at 50%).
+# edge channel. The macro placer found no arrangement for dj_out at 50%, so dj_out and
+# dj_llrin, whose short macros double in area with their halos, are filled to 40%.
 ifeq ($(PNR_UNIT),dj_codetab)
 export CORE_UTILIZATION = 50
 endif
