@@ -195,35 +195,50 @@ and one constraint file at 10.417 ns (microarchitecture, section Layout). The
 partition (dj_part with its rotate networks, dj_vnu, dj_agen and dj_cnu) runs
 with 10 lanes, dj_enc as a whole with 16 and dj_mexch with 24. dj_regs,
 dj_jobq, dj_codetab, dj_stats, dj_llrin, dj_sched, dj_out and dj_synd run at the
-shipped size. The wiring between units is timed only by `make synth`. No unit
-has yet passed on the RTL with the registered RAM outputs. The runs below were
-made on a loaded machine; figures marked "clock tree" come from the flow's
-repair step with estimated wiring, not from a routed layout.
+shipped size. The wiring between units is timed only by `make synth`. Every
+port budget now counts from a virtual clock at the unit's own insertion delay,
+and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-| Unit | Size | Cells, macros | Routed | Setup, slow | Hold, fast | Verdict |
-| --- | --- | --- | --- | --- | --- | --- |
-| dj_codetab | shipped | 18,171, 28 | no, stopped in global routing | -5.80 ns after clock tree (`gen_rd_data_o`) | -1.72 ns after clock tree | fail |
-| dj_out | shipped | 10,461, 12 | no, hold repair reached its buffer limit | -1.00 ns after clock tree (`stat_o`) | -0.11 ns after 3,013 hold buffers | fail |
-| dj_part | 10 lanes | 46,509, 0 | no, stopped in global routing | -0.98 ns after clock tree (`hd_we_o`) | +0.20 ns after clock tree | fail |
-| dj_jobq | shipped | 8,940, 0 | not finished | -0.06 ns after clock tree (`cq_head_o`) | +0.10 ns after clock tree | not decided |
-| dj_sched | shipped | 1,950, 0 | not finished, 2 router violations left while iterating | +0.001 ns after global routing | +0.009 ns after global routing | not decided |
-| dj_synd | shipped | 6,274, 0 | not finished | no violation after global routing | +0.21 ns after global routing | not decided |
+No unit has yet passed. No run with the present configuration has reached the
+final report, so routing, router violations and the signed-off slacks are
+open for every unit. The table gives the stage each run had reached and the
+worst slacks the flow reported there; figures after clock tree synthesis or
+global routing use estimated wiring, not a routed layout. These runs used the
+RTL before the code-table port registers, which change only dj_codetab and
+dj_enc; dj_codetab has had no full run with the present configuration.
 
-dj_regs, dj_stats, dj_llrin, dj_mexch and dj_enc have not been run on the
-present RTL and configuration.
+| Unit | Size | Cells, macros | Stage reached | Setup, slow | Hold, fast |
+| --- | --- | --- | --- | --- | --- |
+| dj_part | 10 lanes | 46,509, 0 | global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
+| dj_regs | shipped | 752, 0 | detailed routing, 2 violations left | -0.02 ns after global routing (`sq_desc_o`) | +0.087 ns after clock tree |
+| dj_jobq | shipped | 8,940, 0 | detailed routing | +0.02 ns after global routing | +0.070 ns after clock tree |
+| dj_stats | shipped | 5,981, 0 | global routing | +0.05 ns after clock tree | +0.091 ns after clock tree |
+| dj_sched | shipped | 1,950, 0 | detailed routing, 2,356 violations after the first pass | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
+| dj_synd | shipped | 6,274, 0 | global routing | +0.05 ns after clock tree | +0.048 ns after clock tree |
+| dj_out | shipped | 10,461, 12 | global routing | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
+| dj_mexch | 24 lanes | 32,488, 0 | global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
+| dj_llrin | shipped | 35,502, 52 | placement | not reached | not reached |
+| dj_enc | 16 lanes | 45,774, 0 | placement | not reached | not reached |
+| dj_codetab | shipped | 18,171, 28 | clock tree only, for its latency figure | not measured | not measured |
 
 ## Known issues
 
-- `make pnr` does not pass. Clock trees in the large units are far deeper than
-  the 0.6 ns the port budgets allow for them (1.0 to 2.4 ns in the 10-lane
-  dj_part, up to 2.5 ns to the dj_out macros and up to 4.2 ns in dj_codetab,
-  whose 28 macros spread over a die about 4 mm across at 35% utilization). That
-  causes the output misses of dj_part, dj_out and dj_codetab and hold violations
-  of up to -3.0 ns at the dj_out macro data inputs before repair. dj_codetab's
-  generator read also has about 4.1 ns of row select and wire after its flops.
-  Port budgets counted from each unit's own register clock and a denser macro
-  floorplan are the next steps. Each of dj_codetab, dj_out and dj_part has had
-  one attempt on the present RTL and configuration.
+- `make pnr` does not pass, and no run with the present configuration has
+  finished (table above). Two faults of the flow configuration were found in
+  those runs, and each needs a rerun of every unit. The hold edge of 0.1 ns,
+  with the repair margin of 0.2 ns, puts a delay cell of about 0.68 ns at the
+  slow corner on outputs driven straight from flops (dj_regs misses its 1.5 ns
+  deadline by 0.02 ns, and the early flops of dj_part cannot be repaired
+  without breaking setup). A hold edge at or below zero would move those cells
+  to the receivers' inputs. The reset exceptions are dropped only after the
+  repair of the clock tree step, so placement repair builds `rst_ni` as a
+  chain (16 buffers and about 6 ns in dj_sched, -0.63 ns recovery in dj_part
+  at the clock tree step); the exceptions should be dropped before clock tree
+  synthesis. In dj_codetab, `tab_req_i` reaches the macro write enable about
+  9.4 ns after the clock at the slow corner (estimate at clock tree synthesis)
+  against a 3.0 ns deadline plus the wire, and its clock tree reaches the
+  macros at 2.2 ns and the flops at up to 3.7 ns. dj_codetab, dj_out and
+  dj_part have each had one finished attempt on an earlier configuration.
 - The CI wall time on 2 cores has not been measured with the coverage and
   formal stages in CI (row above); the 8-core figure of this tree was taken on
   a loaded machine.
