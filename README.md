@@ -215,7 +215,7 @@ dj_enc; dj_codetab has had no full run with the present configuration.
 | dj_stats | shipped | 5,981, 0 | global routing | +0.05 ns after clock tree | +0.091 ns after clock tree |
 | dj_sched | shipped | 1,950, 0 | detailed routing, 2,356 violations after the first pass | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
 | dj_synd | shipped | 6,274, 0 | global routing | +0.05 ns after clock tree | +0.048 ns after clock tree |
-| dj_out | shipped | 10,461, 12 | global routing | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
+| dj_out | shipped | 10,461, 12 | failed in global routing with congestion, after 100 minutes | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
 | dj_mexch | 24 lanes | 32,488, 0 | global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
 | dj_llrin | shipped | 35,502, 52 | placement | not reached | not reached |
 | dj_enc | 16 lanes | 45,774, 0 | placement | not reached | not reached |
@@ -237,8 +237,11 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   synthesis. In dj_codetab, `tab_req_i` reaches the macro write enable about
   9.4 ns after the clock at the slow corner (estimate at clock tree synthesis)
   against a 3.0 ns deadline plus the wire, and its clock tree reaches the
-  macros at 2.2 ns and the flops at up to 3.7 ns. dj_codetab, dj_out and
-  dj_part have each had one finished attempt on an earlier configuration.
+  macros at 2.2 ns and the flops at up to 3.7 ns. dj_out failed global
+  routing with congestion at 40 % fill, its second failed attempt (the first,
+  on the earlier configuration, ran hold repair into its buffer limit).
+  dj_codetab and dj_part have each had one finished attempt on an earlier
+  configuration.
 - The CI wall time on 2 cores has not been measured with the coverage and
   formal stages in CI (row above); the 8-core figure of this tree was taken on
   a loaded machine.
