@@ -148,17 +148,17 @@ figures come from the landed RTL.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
-| dj_part | 4 | 303,042 | 36,085 | 15 |
-| dj_enc | 1 | 127,535 | 14,029 | 3 |
-| dj_mexch | 1 | 94,523 | 13,441 | 0 |
-| dj_llrin | 1 | 32,804 | 3,399 | 52 |
+| dj_part | 10 lanes | 46,509, 0 | stopped in global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
+| dj_enc | 16 lanes | 45,774, 0 | stopped in global routing | -0.02 ns after clock tree (`s_enc_i` to the length error flop) | not reached |
+| dj_mexch | 24 lanes | 32,488, 0 | stopped in global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
+| dj_llrin | shipped | 35,502, 52 | stopped in global routing | -1.60 ns after clock tree (`job_i` to the frame registers) | not reached |
 | dj_codetab | 1 | 11,915 | 3,799 | 28 |
 | dj_jobq | 1 | 9,053 | 2,496 | 0 |
 | dj_out | 1 | 6,453 | 1,356 | 12 |
-| dj_stats | 1 | 6,370 | 1,208 | 0 |
-| dj_synd | 1 | 5,467 | 168 | 0 |
+| dj_stats | shipped | 5,981, 0 | stopped in detailed routing | +0.05 ns after global routing | +0.091 ns after clock tree |
+| dj_synd | shipped | 6,274, 0 | stopped in detailed routing | +0.07 ns after global routing | +0.048 ns after clock tree |
 | dj_sched | 1 | 1,716 | 266 | 0 |
-| dj_regs | 1 | 679 | 130 | 0 |
+| dj_regs | shipped | 752, 0 | finished: routed, no router violation | -0.004 ns (fails) | +0.056 ns |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
 | Block | | 1,508,696 and 207,268 buffers from repair | 184,634 | 155 |
 
@@ -199,26 +199,27 @@ shipped size. The wiring between units is timed only by `make synth`. Every
 port budget now counts from a virtual clock at the unit's own insertion delay,
 and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-No unit has yet passed. No run with the present configuration has reached the
-final report, so routing, router violations and the signed-off slacks are
-open for every unit. The table gives the stage each run had reached and the
-worst slacks the flow reported there; figures after clock tree synthesis or
+No unit has yet passed. Only dj_regs reached the final report, routed with no
+router violation and 4 ps short of setup at the slow corner. dj_jobq and dj_sched
+had not finished, and the other runs were stopped where the table says, to free
+the machine for the test runs. Their routing, router violations and signed-off slacks are
+open. The table gives the worst slacks the flow reported at the stage named; figures after clock tree synthesis or
 global routing use estimated wiring, not a routed layout. These runs used the
 RTL before the code-table port registers, which change only dj_codetab and
 dj_enc; dj_codetab has had no full run with the present configuration.
 
 | Unit | Size | Cells, macros | Stage reached | Setup, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- |
-| dj_part | 10 lanes | 46,509, 0 | global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
-| dj_regs | shipped | 752, 0 | detailed routing, 2 violations left | -0.02 ns after global routing (`sq_desc_o`) | +0.087 ns after clock tree |
+| dj_part | 10 lanes | 46,509, 0 | stopped in global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
+| dj_regs | shipped | 752, 0 | finished: routed, no router violation | -0.004 ns (fails) | +0.056 ns |
 | dj_jobq | shipped | 8,940, 0 | detailed routing | +0.02 ns after global routing | +0.070 ns after clock tree |
-| dj_stats | shipped | 5,981, 0 | global routing | +0.05 ns after clock tree | +0.091 ns after clock tree |
+| dj_stats | shipped | 5,981, 0 | stopped in detailed routing | +0.05 ns after global routing | +0.091 ns after clock tree |
 | dj_sched | shipped | 1,950, 0 | detailed routing, 2,356 violations after the first pass | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
-| dj_synd | shipped | 6,274, 0 | global routing | +0.05 ns after clock tree | +0.048 ns after clock tree |
+| dj_synd | shipped | 6,274, 0 | stopped in detailed routing | +0.07 ns after global routing | +0.048 ns after clock tree |
 | dj_out | shipped | 10,461, 12 | failed in global routing with congestion, after 100 minutes | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
-| dj_mexch | 24 lanes | 32,488, 0 | global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
-| dj_llrin | shipped | 35,502, 52 | placement | not reached | not reached |
-| dj_enc | 16 lanes | 45,774, 0 | placement | not reached | not reached |
+| dj_mexch | 24 lanes | 32,488, 0 | stopped in global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
+| dj_llrin | shipped | 35,502, 52 | stopped in global routing | -1.60 ns after clock tree (`job_i` to the frame registers) | not reached |
+| dj_enc | 16 lanes | 45,774, 0 | stopped in global routing | -0.02 ns after clock tree (`s_enc_i` to the length error flop) | not reached |
 | dj_codetab | shipped | 18,171, 28 | clock tree only, for its latency figure | not measured | not measured |
 
 ## Known issues
