@@ -100,7 +100,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cycles per 2,048-bit frame, 8 iterations, full min-sum mode | at most 72 | 65.3 | `make test` (test `throughput_full`) |
 | cycles per 5,256-bit frame, 8 iterations, split mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
 | encoder cycles per 2,048-bit codeword | at most 72 | 64.0 | `make test` (test `enc_throughput`) |
-| encoder cycles per 5,256-bit codeword | at most 160 | 80.2 | `make test` (test `enc_throughput`) |
+| encoder cycles per 5,256-bit codeword | at most 160 | 80.8 | `make test` (test `enc_throughput`) |
 | activity with early termination against 8 fixed iterations | at most 45% | 22.1% (model average 1.9 iterations at 7.5 dB) | `make test` (test `activity`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
@@ -144,7 +144,10 @@ one OpenSTA run links the whole hierarchical netlist, so the paths between the
 partitions and the shared units are timed. Setup is checked at the slow corner
 (1.08 V, 125 °C) and hold at the fast corner (1.32 V, -40 °C), with wire-load
 estimates, an ideal clock and no placement. A flat run was not attempted. The
-figures come from the landed RTL.
+figures come from the RTL before the code-table port registers, which add 912
+flops to dj_codetab (the generator and dense-row words leave the unit from a
+register and the encoder takes them one cycle later); `make synth` has not been
+run since.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
