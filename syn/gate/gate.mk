@@ -4,7 +4,7 @@ GATE_BUILD_DIR := $(BUILD_DIR)/gate
 CFG_gate := DJ_CFG_GATE
 GATE_CFG ?= DJ_CFG_GATE
 GATE_TESTS ?= clean random enc_loopback
-GATE_STEPS ?= synth build test reset
+GATE_STEPS ?= synth rtl build test reset
 GATE_SEED ?= 1
 GATE_BUILD_JOBS ?= 2
 
