@@ -732,7 +732,7 @@ Gate-level checks
 -----------------
 
 ``make gate``, outside CI, synthesizes the gate build to a netlist and checks
-it in four steps. Each step prints a ``CHECK gate-<step> PASS|FAIL`` line with
+it against its RTL. Each step prints a ``CHECK gate-<step> PASS|FAIL`` line with
 its wall time and the peak resident memory of its largest process, and a failing
 step fails the target, as does a missing tool, file or log line.
 
@@ -766,9 +766,9 @@ headers, and any resized port connection fails the step.
 ========================= =======
 Netlist of the gate build Count
 ========================= =======
-standard cells            164,398
-flip-flops                26,398
-clock gates (black box)   113
+standard cells            165,405
+flip-flops                26,027
+clock gates (black box)   110
 RAMs (black box)          10
 ========================= =======
 
@@ -785,8 +785,15 @@ The netlist tests (``gate-build`` and ``gate-test-<name>``) run tests ``clean``,
 ``random`` and ``enc_loopback``, seed 1, of the top-level testbench on the
 netlist, with the same model and scoreboard, built by Verilator with the define
 ``DJ_GATE``. Every unit is synthesized to cells, and only the RAM and clock-gate
-wrappers are simulated with their RTL models. ``random`` sends 24 noisy frames
-between 3.0 and 8.0 dB in all three modes, and every output frame is compared
+wrappers are simulated with their RTL models. The RAM wrappers are compiled with
+``DJ_RAM_MACRO_SIM`` and ``FUNCTIONAL``, so the two RAMs of more than 4,096 bits
+in the gate build run on the kit's SRAM models from the installed PDK
+(``u_codetab.u_dense_ram``, 128 x 96 on two 256 x 64 macros, and
+``u_codetab.u_gen_ram``, 512 x 24 on one 512 x 64 macro), and the other eight
+are flip-flop arrays. Check ``gate-sram-models`` fails when a model file is
+missing, and ``gate-build`` fails when the netlist holds a RAM of more than
+4,096 bits and the testbench model contains no macro. ``random`` sends 24
+noisy frames between 3.0 and 8.0 dB in all three modes, and every output frame is compared
 bit by bit, with its status, against the model. ``enc_loopback`` encodes four codewords, checks them against the model
 and H·c = 0, and decodes them again. The hard-decision monitor is bound to the
 ports of ``dj_out_gate``, which keep their RTL names. Only the files of the
@@ -794,11 +801,29 @@ testbench folder are compiled, so checkers bound to RTL units elsewhere, the
 activity probes and the check for enables while idle are left out. The
 assertions of the units are not in the netlist.
 
+Each test is run again on the RTL of the gate build (``gate-rtl``, built like
+the other test builds, with flip-flop RAMs and every bound checker, while
+synthesis runs). Both runs write a port trace (plusarg ``+PORT_TRACE``) with one
+line per cycle, sampled at the falling clock edge, that holds the hex value of
+every port of ``dj_ldpc``. The payload of an output channel is written as zero
+while its VALID is low, because it comes from flops without reset. Check
+``gate-trace-<name>`` fails unless both runs pass and their traces are identical
+in every cycle and of the same length, and it prints the first cycle and the
+ports that differ.
+
+The traces first differed in cycle 6, where the RTL run offered its first AXI
+write one cycle before the netlist run. The testbench drew its delays and data
+from ``$urandom``, as do the checkers bound into the RTL units in every cycle,
+and the netlist has none of those checkers, so one seed gave different stimulus
+on the two (615 cycles of test ``clean`` on the netlist against 596 on the RTL).
+The testbench now draws from a generator of its own, seeded by ``+SEED``, and
+the traces of all three tests are identical.
+
 The reset check (``gate-reset``) runs the whole netlist in Icarus with no
 initial values. The wrappers are compiled with ``SYNTHESIS`` defined, so small
-RAMs are flip-flop arrays without initial values, large RAMs are the PDK's SRAM
-models and the clock gate is the ``sg13g2_lgcp_1`` model. Every input is held at
-0 while ``rst_ni`` is low for 8 cycles from time 0, and ``rst_ni`` is released
+RAMs are flip-flop arrays without initial values, large RAMs are the kit's SRAM
+models (the same files, with ``FUNCTIONAL``) and the clock gate is the
+``sg13g2_lgcp_1`` model. Every input is held at 0 while ``rst_ni`` is low for 8 cycles from time 0, and ``rst_ni`` is released
 at a falling clock edge. Cycle 1 starts at the first rising edge after the
 release, and cycle 2, after the second, is the first cycle after reset. The
 control outputs below are sampled at the falling edge of cycles 1 to 60. The
@@ -833,31 +858,40 @@ Port                      Control bits
 ``m_enc_o``               ``tvalid``
 ========================= =================================
 
-The figures below come from one run of ``make gate`` on the landed RTL, on an
-8-core machine shared with other builds (load 8 to 15). The peak is that of the
-largest single process of the step.
+The figures below come from one run of ``make gate`` on an 8-core machine shared
+with other builds (load 11 to 20). The peak is that of the largest single
+process of the step.
 
-=========================== =========== =========== ============================================
-Step                        Wall time   Peak memory Result
-=========================== =========== =========== ============================================
-``gate-synth``              7 min 38 s  1.7 GB      PASS, 164,398 cells, no resized connection
-``gate-build``              6 min 29 s  2.7 GB      PASS
-``gate-test-clean``         2 s         38 MB       PASS, 2 frames, 615 cycles
-``gate-test-random``        2 s         38 MB       PASS, 24 frames (13 of them not decoded to
-                                                    a codeword), 1,205 cycles
-``gate-test-enc_loopback``  2 s         32 MB       PASS, 4 codewords encoded and decoded
-``gate-reset``              1 min 35 s  1.9 GB      PASS, all 10 control bits known in all 60
-                                                    cycles, AW, W and AR taken in cycle 2, the
-                                                    LLR beat in cycle 6 and the reject beat
-                                                    in cycle 10, and FAIL on all 10 bits with
-                                                    ``+SKIP_RESET``
-=========================== =========== =========== ============================================
+============================= =========== =========== ==========================================
+Step                          Wall time   Peak memory Result
+============================= =========== =========== ==========================================
+``gate-sram-models``                                  PASS, 11 model files
+``gate-rtl``                  9 min 44 s  0.7 GB      PASS, alongside synthesis
+``gate-synth``                15 min 53 s 1.7 GB      PASS, 165,525 cells with the black boxes,
+                                                      no resized connection
+``gate-build``                9 min 24 s  2.7 GB      PASS, macro models of 256 x 64 and
+                                                      512 x 64 in the testbench
+``gate-test-clean``           2 s         38 MB       PASS, 2 frames, 613 cycles
+``gate-trace-clean``          1 s         38 MB       PASS, 612 traced cycles identical
+``gate-test-random``          5 s         38 MB       PASS, 24 frames (7 of them not decoded to
+                                                      a codeword), 1,390 cycles
+``gate-trace-random``         1 s         38 MB       PASS, 1,389 traced cycles identical
+``gate-test-enc_loopback``    1 s         32 MB       PASS, 4 codewords encoded and decoded,
+                                                      639 cycles
+``gate-trace-enc_loopback``   1 s         32 MB       PASS, 638 traced cycles identical
+``gate-reset``                2 min 8 s   1.9 GB      PASS, all 10 control bits known in all 60
+                                                      cycles, AW, W and AR taken in cycle 2, the
+                                                      LLR beat in cycle 6 and the reject beat
+                                                      in cycle 10, and FAIL on all 10 bits with
+                                                      ``+SKIP_RESET``
+============================= =========== =========== ==========================================
 
-The whole target took 15 min 47 s. As a check that the netlist tests see the
-netlist, one XOR of ``dj_vnu_gate_0`` was turned into an AND in a copy of the
-flattened netlist. Test ``random`` failed on it (a wrong data bit in its third
-job), and test ``clean`` still passed, because its noiseless frames need no
-correction.
+The whole target took 27 min 36 s. As a check that the netlist tests see the
+netlist, the XOR of ``lambda_i[117]`` in ``dj_vnu_gate_0`` was turned into an
+AND in a copy of the flattened netlist. Test ``random`` and its trace check
+failed on it (job 17 reported 18 corrected bits where the model has 17). Tests
+``clean`` and ``enc_loopback`` and their trace checks still passed, so the fault
+never reached the ports in those runs (the frames of ``clean`` are noiseless).
 
 Simulation performance
 ----------------------
