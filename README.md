@@ -202,10 +202,11 @@ shipped size. The wiring between units is timed only by `make synth`. Every
 port budget now counts from a virtual clock at the unit's own insertion delay,
 and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-No unit has yet passed. Only dj_regs reached the final report, routed with no
-router violation and 4 ps short of setup at the slow corner. dj_jobq and dj_sched
-had not finished, and the other runs were stopped where the table says, to free
-the machine for the test runs. Their routing, router violations and signed-off slacks are
+No unit has yet passed. dj_regs and dj_jobq reached the final report, routed
+with no router violation: dj_regs misses setup by 4 ps at the slow corner and
+dj_jobq misses hold by 0.146 ns at the fast corner on an output driven straight
+from a flop (the hold-edge fault under Known issues). The other runs were
+stopped where the table says, to free the machine for the test runs. Their routing, router violations and signed-off slacks are
 open. The table gives the worst slacks the flow reported at the stage named; figures after clock tree synthesis or
 global routing use estimated wiring, not a routed layout. These runs used the
 RTL before the code-table port registers, which change only dj_codetab and
@@ -215,9 +216,9 @@ dj_enc; dj_codetab has had no full run with the present configuration.
 | --- | --- | --- | --- | --- | --- |
 | dj_part | 10 lanes | 46,509, 0 | stopped in global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
 | dj_regs | shipped | 752, 0 | finished: routed, no router violation | -0.004 ns (fails) | +0.056 ns |
-| dj_jobq | shipped | 8,940, 0 | detailed routing | +0.02 ns after global routing | +0.070 ns after clock tree |
+| dj_jobq | shipped | 8,940, 0 | finished: routed, no router violation | +0.099 ns | -0.146 ns (fails, `sq_count_o` straight from a flop) |
 | dj_stats | shipped | 5,981, 0 | stopped in detailed routing | +0.05 ns after global routing | +0.091 ns after clock tree |
-| dj_sched | shipped | 1,950, 0 | detailed routing, 2,356 violations after the first pass | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
+| dj_sched | shipped | 1,950, 0 | stopped in detailed routing with 1 violation left | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
 | dj_synd | shipped | 6,274, 0 | stopped in detailed routing | +0.07 ns after global routing | +0.048 ns after clock tree |
 | dj_out | shipped | 10,461, 12 | failed in global routing with congestion, after 100 minutes | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
 | dj_mexch | 24 lanes | 32,488, 0 | stopped in global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
