@@ -185,13 +185,20 @@ The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
 32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
 columns, code s4), because the shipped build and p2 are too large to build in
 Verilator here, while the gate build keeps every unit of the block in 164,398
-cells. Only the RAM and clock-gate wrappers stay behavioural. Tests `clean`,
-`random` (24 noisy frames, each compared with the model) and `enc_loopback`
-pass on the netlist, and the Icarus reset check of the whole netlist from X
-finds every control output known after reset, with an AXI4-Lite access and a
-stream beat in the first cycle after reset behaving as specified. On the
-landed RTL the whole target took 16 min 51 s on a loaded machine, with a peak of
-2.7 GB in the Verilator build of the netlist.
+cells. Only the RAM and clock-gate wrappers stay behavioural, and the two RAMs
+of the gate build that map to SRAM macros run on the kit's own SRAM models.
+Tests `clean`, `random` (24 noisy frames, each compared with the model) and
+`enc_loopback` pass on the netlist and on the RTL of the gate build, and their
+port traces (every `dj_ldpc` port in every cycle) are identical on the two: 612,
+1,389 and 638 cycles. The Icarus reset check of the whole netlist from X finds
+every control output known after reset, with an AXI4-Lite access and a stream
+beat in the first cycle after reset behaving as specified. These results come
+from the RTL before the code-table port registers; `make gate` has not been run
+since. The earlier difference in cycle counts between netlist and RTL came from
+the testbench, which drew its stimulus from the same random generator as the
+checkers bound into the RTL, so one seed gave different stimulus on the two
+(verification plan, section Gate-level checks). The target took about 37
+minutes of summed step time on a loaded machine, with a peak of 2.8 GB.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout). The
@@ -253,9 +260,6 @@ dj_enc; dj_codetab has had no full run with the present configuration.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
-- On the gate build, tests `clean` and `enc_loopback` take 615 and 624 cycles
-  on the netlist against 596 and 606 on the RTL with the same seed. Every check
-  passes on both, and the cause of the difference has not been found.
 - The decoder synthesizes to 1.35 million cells and the block to 1.51 million,
   about twice the plan's estimate of 600,000 to 800,000 for the decoder.
 - Coverage leaves a few points uncovered inside the 99 % figure (`make
