@@ -89,7 +89,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 35 to 40 minutes) |
 | `make syn-part` | synthesis and timing of one partition (outside CI) |
 | `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI, several hours) |
-| `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it in Verilator, and the reset check of the whole netlist in Icarus from X (outside CI, about 16 minutes) |
+| `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it and on the gate build's RTL in Verilator with their port traces compared cycle by cycle, and the reset check of the whole netlist in Icarus from X (outside CI, 30 to 40 minutes) |
 | `make cases` | rebuilds the code files, including the model sweep that picks the approximate-minimum offsets (needs galois, 15 to 20 minutes) |
 
 ## Measured results
@@ -109,7 +109,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | proofs of ordering, ownership, loss and progress | pass | 6 of 6, all unbounded | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
 | CI wall time on an 8-core machine | at most 30 minutes | 71 min 19 s on a machine loaded with layout, synthesis and gate-level runs, of which 51 min 55 s in lint and the builds (180 checks passed, none failed); 26 min 23 s on an otherwise idle machine, measured before the RAM outputs were registered | `.ci/run` |
-| CI wall time on 2 cores | at most 120 minutes | not measured: a run under `taskset` was stopped after 45 minutes because the machine was loaded with layout runs, which would have made the figure meaningless. The 8-core run used about 126 minutes of processor time when last measured on an idle machine, so about 65 minutes are expected | `.ci/run` under `taskset` |
+| CI wall time on 2 cores | at most 120 minutes | not measured: a run under `taskset` on two cores was killed by the machine running out of memory while layout and test builds ran beside it. The 8-core run used about 126 minutes of processor time when last measured on an idle machine | `.ci/run` under `taskset` |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
@@ -254,9 +254,8 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   on the earlier configuration, ran hold repair into its buffer limit).
   dj_codetab and dj_part have each had one finished attempt on an earlier
   configuration.
-- The CI wall time on 2 cores has not been measured with the coverage and
-  formal stages in CI (row above); the 8-core figure of this tree was taken on
-  a loaded machine.
+- The CI wall time on 2 cores has not been measured (row above), and the
+  8-core figure of this tree was taken on a loaded machine.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
