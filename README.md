@@ -99,9 +99,9 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cycles per 2,048-bit frame, 8 iterations, split mode | at most 72 | 65.3 | `make test` (test `throughput`) |
 | cycles per 2,048-bit frame, 8 iterations, full min-sum mode | at most 72 | 65.3 | `make test` (test `throughput_full`) |
 | cycles per 5,256-bit frame, 8 iterations, split mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
-| encoder cycles per 2,048-bit codeword | at most 72 | 64.0 | `make test` (test `enc_throughput`) |
-| encoder cycles per 5,256-bit codeword | at most 160 | 80.8 | `make test` (test `enc_throughput`) |
-| activity with early termination against 8 fixed iterations | at most 45% | 22.1% (model average 1.9 iterations at 7.5 dB) | `make test` (test `activity`) |
+| encoder cycles per 2,048-bit codeword | at most 72 | 64.1 | `make test` (test `enc_throughput`) |
+| encoder cycles per 5,256-bit codeword | at most 160 | 81.4 | `make test` (test `enc_throughput`) |
+| activity with early termination against 8 fixed iterations | at most 45% | 23.7% (model average 2.0 iterations at 7.5 dB) | `make test` (test `activity`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
