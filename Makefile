@@ -52,8 +52,8 @@ lint-slang-%:
 	else printf 'CHECK %s FAIL\n%s\n' $@ "$$(head -40 $(BUILD_DIR)/$@.log)"; exit 1; fi
 
 elab:
-	@for b in $(BUILDS); do \
-	  cfg=$$(eval echo \$${CFG_$$b}); \
+	@for pair in $(foreach b,$(BUILDS),$(b):$(CFG_$(b))); do \
+	  b=$${pair%%:*}; cfg=$${pair#*:}; \
 	  syn/elab.sh $(BUILD_DIR)/elab/$$b $$cfg > $(BUILD_DIR)/elab-$$b.log 2>&1 & \
 	  eval pid_$$b=$$!; \
 	done; \

@@ -256,6 +256,14 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   configuration.
 - The CI wall time on 2 cores has not been measured (row above), and the
   8-core figure of this tree was taken on a loaded machine.
+- In one run of `.ci/run` on a machine loaded with layout runs, every elab
+  check failed because its report held the count lines twice, in a single
+  Yosys run. The cause has not been found. Each of the five builds passes
+  `syn/elab.sh` on its own in the same environment (cells: ship 273,902, p2
+  146,475, z64 222,740, m4 273,842, m6 273,942). `make elab` used to
+  elaborate the shipped configuration under every build name, because its loop
+  read the build's configuration from an unset shell variable; it now passes
+  each build its own configuration.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
