@@ -45,13 +45,18 @@ export CORE_UTILIZATION = 35
 # Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros (28, 52 and 12), which
 # cannot be spread like cells. At 35% the die of dj_codetab grew to about 4 mm across with
 # a clock tree 4 ns deep, so these cores are sized to the macros with their halos and the
-# edge channel. The macro placer found no arrangement for dj_out at 50%, so dj_out and
-# dj_llrin, whose short macros double in area with their halos, are filled to 40%.
+# edge channel. The macro placer found no arrangement for dj_out at 50%, so dj_llrin, whose
+# short macros double in area with their halos, is filled to 40%.
 ifeq ($(PNR_UNIT),dj_codetab)
 export CORE_UTILIZATION = 50
 endif
-ifneq ($(filter $(PNR_UNIT),dj_out dj_llrin),)
+ifeq ($(PNR_UNIT),dj_llrin)
 export CORE_UTILIZATION = 40
+endif
+# dj_out failed global routing with congestion at 40% around its macro field, so it gets
+# more room for the routes between its 12 macros and the pins of its 320-bit hard-decision port.
+ifeq ($(PNR_UNIT),dj_out)
+export CORE_UTILIZATION = 30
 endif
 # The core ring takes 16.5 um outside the core. The platform margin of 17.5 um leaves the
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
@@ -76,5 +81,6 @@ export HOLD_SLACK_MARGIN = 0.1
 endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
-export POST_CTS_TCL = $(PNR_DIR)/reset.tcl
+export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
+export POST_CTS_TCL = $(PNR_DIR)/latency.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl

@@ -52,10 +52,12 @@ set flop 1.5
 set logic 3.0
 set late 4.5
 
-# The minimum delays keep the same split for hold. A sender holds its port 0.1 ns past
-# the clock at its flops, about the clock to output delay of a flop at the fast corner
-# (0.13 ns for sg13g2_dfrbpq_1), and a receiver counts on no more.
-set hold_edge 0.1
+# The minimum delays split hold at the clock edge itself. A sender holds its port until
+# the edge of the latency figure and a receiver counts on no more. An edge past the clock
+# made every sender pad the flops that its tree reaches before the figure (up to 0.55 ns
+# early in dj_part), so that outputs in the flop class missed their deadline at the slow
+# corner, while a receiver's inputs mostly meet flops that are clocked early already.
+set hold_edge 0.0
 
 # Each entry gives the deadline, the sending ports and the receiving ports as unit and
 # port pairs. A port in several entries takes the earliest deadline as sender and the
@@ -257,8 +259,8 @@ if {[llength $strobes] > 0} {
 
 # The reset reaches thousands of flops by one unbuffered net until placement repair builds
 # its tree, so the port and every asynchronous reset pin are left untimed until then. The
-# flow drops both exceptions after clock tree synthesis, so recovery and removal are timed
-# on the routed unit.
+# flow drops both exceptions before clock tree synthesis, so the repair of that step and
+# every later one time recovery and removal.
 set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port
