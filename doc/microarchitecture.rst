@@ -470,10 +470,11 @@ The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
 margin. Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros, so
 their core is sized to the macros with their halos and the edge channel
-instead. dj_codetab is filled to 50% (3.4 mm across) and dj_llrin and dj_out
-to 40% (3.1 mm and 1.9 mm), because the macro placer found no arrangement for
-dj_out at 50%. At 35% the die of dj_codetab was about 4 mm across and its
-clock tree 4.2 ns deep.
+instead. dj_codetab is filled to 50% (3.4 mm across) and dj_llrin to 40%
+(3.1 mm). dj_out is filled to 30%, because the macro placer found no
+arrangement for it at 50% and global routing failed with congestion at 40%.
+At 35% the die of dj_codetab was about 4 mm across and its clock tree 4.2 ns
+deep.
 
 =========== ====== ============== ===============
 Unit        Macros Macro area     Cell area
@@ -504,9 +505,9 @@ violation, and the extracted netlist has no negative setup or recovery slack at
 the slow corner (1.08 V, 125 °C) and no negative hold or removal slack at the
 fast corner (1.32 V, -40 °C). The reset reaches every flop of a unit by one
 unbuffered net until placement repair builds its tree, so the reset port and
-every asynchronous reset pin are false paths up to clock tree synthesis. The
-flow drops both exceptions after clock tree synthesis, and from global routing
-on the reset is timed for recovery and removal. The report of each run lists
+every asynchronous reset pin are false paths through placement. The flow
+drops both exceptions before clock tree synthesis, so the timing repair of
+that step and of every later one sees recovery and removal. The report of each run lists
 the worst recovery and removal slack with the number of endpoints checked, and
 a run without a recovery or removal check fails.
 
@@ -628,12 +629,16 @@ and is given its block budget of 2.5 ns plus the wire. The synchronized reset
 leaves the synchronizer flop at the top level and is given the flop class, the
 wire and 1.0 ns for a top-level reset tree, 3.5 ns in all.
 
-The minimum delays split hold in the same way. A sender holds its port for
-0.1 ns after the clock at its flops (output delay -0.1 ns) and a receiver
-counts on no more (input delay 0.1 ns). The value is about the clock to output
-delay of a flop at the fast corner (0.13 ns for sg13g2_dfrbpq_1), so an output
-straight from a flop needs no delay cell beyond its own skew. The block ports
-keep their minimum delays of 0.3 ns in and 0 ns out, and the reset has 0.1 ns.
+The minimum delays split hold at the clock edge. A sender holds its port
+until the edge of its latency figure (output delay 0 ns) and a receiver counts
+on no more (input delay 0 ns). Because the figure is the latest clock pin of
+the unit, a sender pads the outputs of the flops its tree reaches early, by up
+to the skew within the unit less the flop's clock to output delay. With an
+edge 0.1 ns after the clock, those pads reached about 0.7 ns at the slow
+corner and pushed outputs of the flop class past their deadline (dj_regs by
+0.004 ns, the early flops of dj_part beyond what repair could mend without
+breaking setup). The block ports keep their minimum delays of 0.3 ns in and
+0 ns out, and the reset has 0 ns.
 
 The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths from
 ``tab_req_ready_i``, because a write waits for the table only when it targets

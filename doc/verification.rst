@@ -641,7 +641,7 @@ only.
 RAM wrappers
 ------------
 
-Every simulation of the block takes the flop model of ``dj_ram_1r1w`` and
+Every RTL simulation of the block takes the flop model of ``dj_ram_1r1w`` and
 ``dj_ram_1rw``, so the macro branch is checked on its own by ``make test-ram``
 (``dv/unit/ram/run.sh``). The define ``DJ_RAM_MACRO_SIM`` selects the macro
 branch outside synthesis, and the SRAM models of the installed PDK
@@ -896,7 +896,7 @@ never reached the ports in those runs (the frames of ``clean`` are noiseless).
 Simulation performance
 ----------------------
 
-``make sim-speed`` runs test ``random`` with seed 1 (14,102 cycles) on the
+``make sim-speed`` runs test ``random`` with seed 1 on the
 shipped build and prints the simulated cycles per second of wall time. The
 model process is included, because the testbench waits for each of its replies.
 
