@@ -151,17 +151,17 @@ run since.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
-| dj_part | 10 lanes | 46,509, 0 | stopped in global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
-| dj_enc | 16 lanes | 45,774, 0 | stopped in global routing | -0.02 ns after clock tree (`s_enc_i` to the length error flop) | not reached |
-| dj_mexch | 24 lanes | 32,488, 0 | stopped in global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
-| dj_llrin | shipped | 35,502, 52 | stopped in global routing | -1.60 ns after clock tree (`job_i` to the frame registers) | not reached |
+| dj_part | 4 | 303,042 | 36,085 | 15 |
+| dj_enc | 1 | 127,535 | 14,029 | 3 |
+| dj_mexch | 1 | 94,523 | 13,441 | 0 |
+| dj_llrin | 1 | 32,804 | 3,399 | 52 |
 | dj_codetab | 1 | 11,915 | 3,799 | 28 |
 | dj_jobq | 1 | 9,053 | 2,496 | 0 |
 | dj_out | 1 | 6,453 | 1,356 | 12 |
-| dj_stats | shipped | 5,981, 0 | stopped in detailed routing | +0.05 ns after global routing | +0.091 ns after clock tree |
-| dj_synd | shipped | 6,274, 0 | stopped in detailed routing | +0.07 ns after global routing | +0.048 ns after clock tree |
+| dj_stats | 1 | 6,370 | 1,208 | 0 |
+| dj_synd | 1 | 5,467 | 168 | 0 |
 | dj_sched | 1 | 1,716 | 266 | 0 |
-| dj_regs | shipped | 752, 0 | finished: routed, no router violation | -0.004 ns (fails) | +0.056 ns |
+| dj_regs | 1 | 679 | 130 | 0 |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
 | Block | | 1,508,696 and 207,268 buffers from repair | 184,634 | 155 |
 
