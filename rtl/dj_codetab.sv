@@ -72,6 +72,7 @@ module dj_codetab
   // dense-row RAM: one row per slot, bank and dense row
   localparam int unsigned DENSE_ROWS = CFG.dense_rows;
   localparam int unsigned DENSE_WORDS = 4;
+  localparam int unsigned DENSE_LANE_WORDS = (LANES + WORD_W - 1) / WORD_W;
   localparam int unsigned DENSE_DEPTH = CODES * 2 * DENSE_ROWS;
   localparam int unsigned DENSE_ADDR_W = $clog2(DENSE_DEPTH);
 
@@ -108,6 +109,9 @@ module dj_codetab
   logic                  write_shift;
   logic                  write_gen;
   logic                  write_dense;
+  logic                  shift_write_q;
+  logic                  gen_write_q;
+  logic                  dense_write_q;
 
   // index fields
   logic     [       4:0] shift_row;
@@ -214,7 +218,10 @@ module dj_codetab
 
   assign tab_rsp_err_o = req_err;
 
-  // a good write to an encoder RAM asks the encoder for a gap between codewords
+  // A good write to an encoder RAM asks the encoder for a gap between codewords. The cycle after
+  // acceptance, where the write lands, needs no hold of its own: the hold keeps the encoder from
+  // starting in the cycle of acceptance, a generator read follows a start by one cycle, and
+  // enc_busy_i covers the move into the fix register that starts dense-row reads a cycle later.
   assign enc_hold_o = req_write && req_in_range && !req_busy
       && ((tab_req_i.region == TAB_GEN) || (tab_req_i.region == TAB_DENSE));
 
@@ -224,6 +231,22 @@ module dj_codetab
   assign write_shift = write_any && (tab_req_i.region == TAB_SHIFT);
   assign write_gen = write_any && (tab_req_i.region == TAB_GEN);
   assign write_dense = write_any && (tab_req_i.region == TAB_DENSE);
+
+  // The RAMs are written one cycle after acceptance, from registers, so that no macro input
+  // depends on the late request. The address holds the bank that was inactive at acceptance,
+  // and no commit can flip it before the write lands, because the request in that cycle was the
+  // write and a commit is checked for a cycle before it is answered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_write_q <= 1'b0;
+      gen_write_q   <= 1'b0;
+      dense_write_q <= 1'b0;
+    end else begin
+      shift_write_q <= write_shift;
+      gen_write_q   <= write_gen;
+      dense_write_q <= write_dense;
+    end
+  end
 
   // bank state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -329,6 +352,10 @@ module dj_codetab
   logic [ SHIFT_ROW_W-1:0] shift_rdata;
   logic [   PART_BITS-1:0] shift_part;
   logic [        NB_W-1:0] shift_slot;
+  logic [SHIFT_FIELDS-1:0] shift_field;
+  logic [SHIFT_ADDR_W-1:0] shift_waddr_q;
+  logic [     SHIFT_W-1:0] shift_value_q;
+  logic [SHIFT_FIELDS-1:0] shift_field_q;
 
   assign shift_raddr = SHIFT_ADDR_W'({shift_rd_code_i, shift_rd_bank_i}) * SHIFT_ADDR_W'(COL_SLOTS)
       + SHIFT_ADDR_W'(shift_rd_col_i);
@@ -342,10 +369,25 @@ module dj_codetab
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
       for (int unsigned row = 0; row < MAX_MB; row++) begin
-        shift_wdata[(part*MAX_MB+row)*SHIFT_W+:SHIFT_W] = shift_value[SHIFT_W-1:0];
-        shift_wmask[(part*MAX_MB+row)*SHIFT_W+:SHIFT_W] =
-            {SHIFT_W{(shift_part == PART_BITS'(part)) && (shift_row == 5'(row))}};
+        shift_field[part*MAX_MB+row] = (shift_part == PART_BITS'(part)) && (shift_row == 5'(row));
       end
+    end
+  end
+
+  // The write registers load on every request to their region, accepted or not, which keeps
+  // the late ready out of their enables. Only the strobe decides whether the RAM is written.
+  always_ff @(posedge clk_i) begin
+    if (tab_req_valid_i && (tab_req_i.region == TAB_SHIFT)) begin
+      shift_waddr_q <= shift_waddr;
+      shift_value_q <= shift_value[SHIFT_W-1:0];
+      shift_field_q <= shift_field;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned field = 0; field < SHIFT_FIELDS; field++) begin
+      shift_wdata[field*SHIFT_W+:SHIFT_W] = shift_value_q;
+      shift_wmask[field*SHIFT_W+:SHIFT_W] = {SHIFT_W{shift_field_q[field]}};
     end
   end
 
@@ -358,8 +400,8 @@ module dj_codetab
       .re_i   (shift_rd_en_i),
       .raddr_i(shift_raddr),
       .rdata_o(shift_rdata),
-      .we_i   (write_shift),
-      .waddr_i(shift_waddr),
+      .we_i   (shift_write_q),
+      .waddr_i(shift_waddr_q),
       .wdata_i(shift_wdata),
       .wmask_i(shift_wmask)
   );
@@ -371,17 +413,31 @@ module dj_codetab
   logic [     GEN_W-1:0] gen_wdata;
   logic [     GEN_W-1:0] gen_wmask;
   logic [     GEN_W-1:0] gen_rdata;
+  logic [GEN_ADDR_W-1:0] gen_waddr_q;
+  logic [    WORD_W-1:0] gen_data_q;
+  logic [ GEN_WORDS-1:0] gen_word_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tab_req_valid_i && (tab_req_i.region == TAB_GEN)) begin
+      gen_waddr_q <= GEN_ADDR_W'({req_code, req_bank}) * GEN_ADDR_W'(LANES)
+          + GEN_ADDR_W'(gen_lane);
+      gen_data_q  <= tab_req_i.data;
+      for (int unsigned word = 0; word < GEN_WORDS; word++) begin
+        gen_word_q[word] <= (gen_word == 4'(word));
+      end
+    end
+  end
 
   always_comb begin
     if (gen_rd_en_i) begin
       gen_addr = GEN_ADDR_W'({gen_rd_code_i, gen_rd_bank_i}) * GEN_ADDR_W'(LANES)
           + GEN_ADDR_W'(gen_rd_row_i);
     end else begin
-      gen_addr = GEN_ADDR_W'({req_code, req_bank}) * GEN_ADDR_W'(LANES) + GEN_ADDR_W'(gen_lane);
+      gen_addr = gen_waddr_q;
     end
     for (int unsigned bit_index = 0; bit_index < GEN_W; bit_index++) begin
-      gen_wdata[bit_index] = tab_req_i.data[bit_index%WORD_W];
-      gen_wmask[bit_index] = (gen_word == 4'(bit_index / WORD_W));
+      gen_wdata[bit_index] = gen_data_q[bit_index%WORD_W];
+      gen_wmask[bit_index] = gen_word_q[bit_index/WORD_W];
     end
   end
 
@@ -391,8 +447,8 @@ module dj_codetab
   ) u_gen_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (gen_rd_en_i || write_gen),
-      .we_i   (write_gen),
+      .en_i   (gen_rd_en_i || gen_write_q),
+      .we_i   (gen_write_q),
       .addr_i (gen_addr),
       .wdata_i(gen_wdata),
       .wmask_i(gen_wmask),
@@ -422,19 +478,33 @@ module dj_codetab
   logic [     DENSE_W-1:0] dense_wdata;
   logic [     DENSE_W-1:0] dense_wmask;
   logic [     DENSE_W-1:0] dense_rdata;
+  logic [DENSE_ADDR_W-1:0] dense_waddr_q;
+  logic [      WORD_W-1:0] dense_data_q;
+  logic [      MAX_MB-1:0][DENSE_LANE_WORDS-1:0] dense_word_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tab_req_valid_i && (tab_req_i.region == TAB_DENSE)) begin
+      dense_waddr_q <= DENSE_ADDR_W'({req_code, req_bank}) * DENSE_ADDR_W'(DENSE_ROWS)
+          + DENSE_ADDR_W'(dense_row);
+      dense_data_q  <= tab_req_i.data;
+      for (int unsigned col = 0; col < MAX_MB; col++) begin
+        for (int unsigned word = 0; word < DENSE_LANE_WORDS; word++) begin
+          dense_word_q[col][word] <= (dense_col == 3'(col)) && (dense_word == 2'(word));
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (dense_rd_en_i) begin
       dense_addr = DENSE_ADDR_W'({dense_rd_code_i, dense_rd_bank_i}) * DENSE_ADDR_W'(DENSE_ROWS)
           + DENSE_ADDR_W'(dense_rd_row_i);
     end else begin
-      dense_addr = DENSE_ADDR_W'({req_code, req_bank}) * DENSE_ADDR_W'(DENSE_ROWS)
-          + DENSE_ADDR_W'(dense_row);
+      dense_addr = dense_waddr_q;
     end
     for (int unsigned bit_index = 0; bit_index < DENSE_W; bit_index++) begin
-      dense_wdata[bit_index] = tab_req_i.data[(bit_index%LANES)%WORD_W];
-      dense_wmask[bit_index] = (dense_col == 3'(bit_index / LANES))
-          && (dense_word == 2'((bit_index % LANES) / WORD_W));
+      dense_wdata[bit_index] = dense_data_q[(bit_index%LANES)%WORD_W];
+      dense_wmask[bit_index] = dense_word_q[bit_index/LANES][(bit_index%LANES)/WORD_W];
     end
   end
 
@@ -444,8 +514,8 @@ module dj_codetab
   ) u_dense_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (dense_rd_en_i || write_dense),
-      .we_i   (write_dense),
+      .en_i   (dense_rd_en_i || dense_write_q),
+      .we_i   (dense_write_q),
       .addr_i (dense_addr),
       .wdata_i(dense_wdata),
       .wmask_i(dense_wmask),
@@ -498,6 +568,16 @@ module dj_codetab
   encoder_owns_dense_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_dense |-> !dense_rd_en_i && !enc_busy_i);
+
+  gen_write_clear_of_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_write_q |-> !gen_rd_en_i);
+
+  dense_write_clear_of_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dense_write_q |-> !dense_rd_en_i);
+
+  write_lands_before_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shift_write_q || gen_write_q || dense_write_q |-> !commit_flip);
 
   acquire_valid_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -439,7 +439,9 @@ module dj_enc_core
       && !dense_table_q && !dense_valid_q;
   assign par_word_o = fix_word_q;
   assign parity_o = fix_q;
-  assign busy_o = run_q || (pending_q != '0);
+  // A move into the fix register counts as busy, because its first dense-row read comes in the
+  // next cycle, where a host write accepted in the cycle of the move would land.
+  assign busy_o = run_q || (pending_q != '0) || acc_move;
 
 `ifndef SYNTHESIS
   initial begin
@@ -479,6 +481,10 @@ module dj_enc_core
 
   reads_covered_by_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_rd_en_o || dense_rd_en_o |-> busy_o);
+
+  no_read_after_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !busy_o && !start |=> !gen_rd_en_o && !dense_rd_en_o);
 `endif
 
 endmodule
