@@ -69,6 +69,12 @@ validation, a multiply and a set of compares behind a 16-way bank select, is
 registered in that cycle, because in one cycle with dj_regs' address decode and
 response logic it left only 0.22 ns of slack before layout.
 
+A host write to the shift, generator or dense-row RAM is answered in the cycle
+it is accepted and reaches the RAM in the next cycle, from registers that hold
+its strobe, address, data and word enables. In the first layout of dj_codetab
+the path from ``tab_req_i`` through the request decode into the enables,
+addresses and data of the 28 macros took about 9.4 ns at the slow corner.
+
 Register reads
 --------------
 
@@ -399,11 +405,14 @@ Host writes
 The generator and dense-row RAMs are single-ported, and the encoder has them
 first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM is
 waiting, and the encoder then starts no new codeword. ``enc_busy_i`` is high
-while generator rows of a codeword are being read and while dense rows are still
-to be read, so the write goes in at the gap between two codewords, and its
-response follows. A read that is still in flight when ``enc_busy_i`` falls is not
-disturbed, because the RAM wrapper takes the macro output at the edge of the
-write and holds it until the next read, and the dj_codetab port register takes
+while generator rows of a codeword are being read, while dense rows are still
+to be read and in the cycle a codeword moves into the fix register, so the write
+is accepted at the gap between two codewords, and its response follows. The
+write lands in the next cycle, which is free of encoder reads, because a
+generator read follows a start by one cycle and a dense-row read follows the
+move by one cycle. A read that is still in flight when ``enc_busy_i`` falls is not
+disturbed, because the RAM wrapper takes the macro output by the edge that
+accepts the write and holds it until the next read, and the dj_codetab port register takes
 it from there one cycle later. The wait is at most ``Z + 12`` cycles.
 
 Storage
