@@ -218,7 +218,8 @@ read-only register is ignored, both with OKAY.
 ======= =================== ====== ==========================================================
 Offset  Name                Access Description
 ======= =================== ====== ==========================================================
-0x000   ID                  RO     0x444A0100
+0x000   ID                  RO     0x444A0100: "DJ" (31:16), major version (15:8) and minor
+                                   version (7:0), 1.0 for this release
 0x004   BUILD               RO     lanes (7:0), partitions (11:8), message bits (15:12),
                                    hard-decision buffers (19:16), code slots (23:20)
 0x008   CTRL                WO     bit 0 writes 1 to clear all statistics counters

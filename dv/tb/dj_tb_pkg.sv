@@ -341,6 +341,8 @@ package dj_tb_pkg;
     longint unsigned last_cycle;
   endclass
 
+  // ID value of the interface specification, release 1.0
+  localparam logic [31:0] SPEC_ID = 32'h444A_0100;
   localparam int unsigned HD_WORD_W = 80;
   localparam int unsigned HD_BUFS_MAX = 1 << HD_BUF_W;
 

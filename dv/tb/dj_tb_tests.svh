@@ -129,7 +129,7 @@ class dj_tests;
     bit error;
     build = {8'h0, 4'(env.cfg.codes), 4'(env.cfg.hd_bufs), 4'(env.cfg.msg_w), 4'(env.cfg.parts),
              8'(env.cfg.lanes)};
-    host.read_expect(REG_ID, DJ_ID, '1, "ID");
+    host.read_expect(REG_ID, SPEC_ID, '1, "ID");
     host.read_expect(REG_BUILD, build, '1, "BUILD");
     host.read_expect(REG_STATUS, 32'h1, '1, "STATUS");
     host.read_expect(REG_ERR, 0, '1, "ERR_STATUS");
@@ -791,7 +791,7 @@ class dj_tests;
     #1;
     env.vif.axil_req.ar_valid = 0;
     while (!env.vif.axil_rsp.r_valid) env.wait_cycles(1);
-    if (env.vif.axil_rsp.r_data != DJ_ID || env.vif.axil_rsp.r_resp != RESP_OKAY) begin
+    if (env.vif.axil_rsp.r_data != SPEC_ID || env.vif.axil_rsp.r_resp != RESP_OKAY) begin
       tb_fail("read in the first cycle after reset returned the wrong ID");
     end
     env.wait_cycles(1);
