@@ -109,7 +109,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | proofs of ordering, ownership, loss and progress | pass | 6 of 6, all unbounded | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
 | CI wall time on an 8-core machine | at most 30 minutes | 71 min 19 s on a machine loaded with layout, synthesis and gate-level runs, of which 51 min 55 s in lint and the builds (180 checks passed, none failed); 26 min 23 s on an otherwise idle machine, measured before the RAM outputs were registered | `.ci/run` |
-| CI wall time on 2 cores | at most 120 minutes | not measured: a run under `taskset` on two cores was killed by the machine running out of memory while layout and test builds ran beside it. The 8-core run used about 126 minutes of processor time when last measured on an idle machine | `.ci/run` under `taskset` |
+| CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
@@ -254,8 +254,9 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   on the earlier configuration, ran hold repair into its buffer limit).
   dj_codetab and dj_part have each had one finished attempt on an earlier
   configuration.
-- The CI wall time on 2 cores has not been measured (row above), and the
-  8-core figure of this tree was taken on a loaded machine.
+- The CI wall times were taken on a loaded machine. On 2 cores the run took
+  107 min 26 s, close to its limit of 120 minutes, and no figure on an idle
+  2-core machine exists.
 - In one run of `.ci/run` on a machine loaded with layout runs, every elab
   check failed because its report held the count lines twice, in a single
   Yosys run. The cause has not been found. Each of the five builds passes
