@@ -316,6 +316,21 @@ t_stats_sat          counters written near all ones in the flops, in a state tra
 t_r13                a frame that never converges at limit 31 ahead of 12                R13
                      one-iteration frames, three times, output always ready, against
                      the head frame alone and the 12 frames alone
+t_tab_traffic_enc    every word of another code written in random order, back to back,   table, R10
+                     into the shadow of the slot the encoder streams on, then six
+                     commits alternating the two codes, with spoiled words written
+                     again under an output stall, while idle and while streaming. Each
+                     last word (generator, dense-row or parameter) and its commit go at
+                     the shortest spacing, and the next codeword is offered right after
+                     the commit
+t_tab_traffic_dec    shifts and parameters of another code written in random order,      table
+                     back to back, into the shadow of the slot that decodes noiseless
+                     and noisy frames, then six commits alternating the two codes, with
+                     spoiled shifts or a spoiled parameter written again. Each last
+                     word, its commit and the next push go at the shortest spacing
+t_tab_commit_bind    the last generator word, its commit and an encoder start beat       banks
+                     offered from the cycle the commit is taken, four times alternating
+                     two codes, each first codeword against the model
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the

@@ -83,6 +83,7 @@ class dj_tests;
       "full_mode": t_full_mode();
       "stats_sat": t_stats_sat();
       "r13": t_r13();
+      "tab_traffic_enc", "tab_traffic_dec", "tab_commit_bind": t_tab_traffic(name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1870,5 +1871,12 @@ class dj_tests;
              mixed - bound, 100.0 * (mixed - bound) / bound, mixed, bound, gap);
     $display("METRIC r13_cycles_per_frame mixed %.1f bound %.1f quick_alone %.1f",
              mixed / (QUICK + 1), bound / (QUICK + 1), real'(quick_cycles) / QUICK);
+  endtask
+
+  // code-table writes under encoder and decoder traffic
+  task automatic t_tab_traffic(string name);
+    dj_tab_tests tab_tests;
+    tab_tests = new(env, enc_tests);
+    tab_tests.run(name);
   endtask
 endclass

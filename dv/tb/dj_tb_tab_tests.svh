@@ -1,0 +1,838 @@
+// one register write of a burst, with the response the model expects
+class dj_reg_write;
+  logic [AXIL_ADDR_W-1:0] addr;
+  logic [31:0] data;
+  dj_axil_resp_e wanted;
+  int region = -1;
+  string what;
+endclass
+
+// a code's table image as the build holds it
+class dj_tab_code;
+  string case_name;
+  string overrides;
+  dj_code_info info;
+  tab_word_t words[$];
+
+  function string describe();
+    return info.describe();
+  endfunction
+endclass
+
+class dj_tab_tests;
+  dj_env env;
+  dj_axil_host host;
+  dj_enc_env enc;
+  virtual dj_tb_if vif;
+
+  // the running burst
+  longint unsigned accept_cycles[$];
+  int unsigned table_writes;
+  int unsigned with_codeword;
+  int unsigned with_stall;
+  int unsigned with_idle_encoder;
+  int unsigned with_job;
+
+  // totals over the test
+  int unsigned streamed_writes;
+  int unsigned streamed_with_codeword;
+  int unsigned stalled_writes;
+  int unsigned idle_writes;
+  int unsigned decoding_writes;
+  int unsigned decoding_with_job;
+  int unsigned races;
+  longint unsigned race_gap_min = 64'hffff_ffff;
+  longint unsigned race_gap_max;
+  longint unsigned first_bind_max;
+
+  bit feeding;
+  bit feeder_running;
+  bit traffic_on;
+  bit traffic_running;
+  int unsigned bound_at_commit;
+  int unsigned pushed_at_commit;
+
+  function new(dj_env env_in, dj_enc_tests enc_tests);
+    env = env_in;
+    host = env_in.host;
+    enc = enc_tests.enc;
+    vif = env_in.vif;
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "tab_traffic_enc": t_enc();
+      "tab_traffic_dec": t_dec();
+      "tab_commit_bind": t_bind();
+      default: tb_fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // Writes are offered back to back: the next AW and W go up in the cycle after the previous pair
+  // was taken and B is always ready, so the spacing is set by the block alone. A word can be sent
+  // to the encoder input right after a chosen write is answered, or right after it is taken.
+  task automatic burst(dj_reg_write writes[$], dj_enc_word after_word = null, int after_index = -1,
+                       bit on_accept = 0);
+    int issued;
+    int answered;
+    int waited;
+    bit offering;
+    bit aw_done;
+    bit w_done;
+    bit taken;
+    bit answered_now;
+    dj_axil_resp_e resp;
+    if (writes.size() == 0) return;
+    host.lock.get(1);
+    host.busy = 1;
+    accept_cycles.delete();
+    table_writes = 0;
+    with_codeword = 0;
+    with_stall = 0;
+    with_idle_encoder = 0;
+    with_job = 0;
+    issued = 0;
+    answered = 0;
+    waited = 0;
+    offering = 0;
+    aw_done = 0;
+    w_done = 0;
+    vif.axil_req.aw.prot = 3'b000;
+    vif.axil_req.w.strb = 4'hf;
+    vif.axil_req.b_ready = 1;
+    while (answered < writes.size()) begin
+      if (!offering && issued < writes.size()) begin
+        offering = 1;
+        aw_done = 0;
+        w_done = 0;
+        vif.axil_req.aw.addr = writes[issued].addr;
+        vif.axil_req.w.data = writes[issued].data;
+      end
+      vif.axil_req.aw_valid = offering && !aw_done;
+      vif.axil_req.w_valid = offering && !w_done;
+      @(negedge vif.clk);
+      answered_now = 0;
+      if (vif.axil_rsp.r_valid) tb_fail("AXI R valid with no read outstanding");
+      if (vif.axil_rsp.b_valid) begin
+        answered_now = answered == after_index;
+        if (answered >= issued) begin
+          tb_fail($sformatf("AXI B valid at cycle %0d with %0d writes taken and %0d answered",
+                            vif.cycle, issued, answered));
+        end
+        resp = vif.axil_rsp.b_resp;
+        if (resp != writes[answered].wanted) begin
+          tb_fail($sformatf("write 0x%08x to 0x%03x (%s): %s, expected %s", writes[answered].data,
+                            writes[answered].addr, writes[answered].what, resp.name(),
+                            writes[answered].wanted.name()));
+        end
+        answered++;
+      end
+      if (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready) aw_done = 1;
+      if (vif.axil_req.w_valid && vif.axil_rsp.w_ready) w_done = 1;
+      taken = offering && aw_done && w_done;
+      if (taken) note_accept(writes[issued]);
+      @(posedge vif.clk);
+      #1;
+      waited++;
+      if (after_word != null && (on_accept ? taken && issued == after_index : answered_now)) begin
+        enc.send(after_word);
+      end
+      if (taken) begin
+        accept_cycles.push_back(vif.cycle);
+        offering = 0;
+        issued++;
+        waited = 0;
+      end
+      if (waited > 2000) begin
+        tb_fail($sformatf("write %0d of a burst (%s) not taken or answered after 2000 cycles",
+                          answered, writes[answered].what));
+      end
+    end
+    host.idle_outputs();
+    host.accesses += writes.size();
+    host.busy = 0;
+    host.last_busy_cycle = vif.cycle;
+    host.lock.put(1);
+  endtask
+
+  // what the encoder and decoder were doing in the cycle a table word was taken
+  function void note_accept(dj_reg_write write);
+    if (write.addr != REG_TAB_DATA) return;
+    table_writes++;
+    if (enc.sb.in_flight() > 0) with_codeword++;
+    if (vif.m_enc.tvalid && !vif.m_enc_ready && vif.s_enc.tvalid && !vif.s_enc_ready) with_stall++;
+    if (enc.sb.in_flight() == 0 && enc.driver.pending() == 0 && !vif.s_enc.tvalid) with_idle_encoder++;
+    if (env.sb.outstanding() > 0) with_job++;
+  endfunction
+
+  function dj_reg_write reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, string what,
+                                  int region = -1);
+    dj_reg_write write;
+    write = new();
+    write.addr = addr;
+    write.data = data;
+    write.wanted = RESP_OKAY;
+    write.what = what;
+    write.region = region;
+    return write;
+  endfunction
+
+  // TAB_ADDR only where the index does not follow on; the model is told in write order
+  function void add_words(ref dj_reg_write writes[$], input int slot, input tab_word_t words[$],
+                          ref int next_region, ref int next_index);
+    foreach (words[w]) begin
+      if (int'(words[w].region) != next_region || int'(words[w].index) != next_index) begin
+        writes.push_back(reg_write(REG_TAB_ADDR, {13'b0, 3'(slot), 1'b0, 3'(words[w].region),
+                                                  12'(words[w].index)}, "TAB_ADDR"));
+      end
+      if (env.model.tab(slot, words[w])) begin
+        tb_fail($sformatf("model refused a write to the free shadow of slot %0d, region %0d index %0d",
+                          slot, words[w].region, words[w].index));
+      end
+      writes.push_back(reg_write(REG_TAB_DATA, words[w].data,
+                                 $sformatf("TAB_DATA slot %0d region %0d index %0d", slot,
+                                           words[w].region, words[w].index),
+                                 int'(words[w].region)));
+      next_region = int'(words[w].region);
+      next_index = int'(words[w].index) + 1;
+    end
+  endfunction
+
+  // chunks of one to max_chunk words back to back, with short random pauses between them
+  task automatic write_chunks(int slot, tab_word_t words[$], int max_chunk, int max_pause,
+                              output int unsigned taken, output int unsigned met_codeword,
+                              output int unsigned met_stall, output int unsigned met_idle,
+                              output int unsigned met_job);
+    int next_region;
+    int next_index;
+    int position;
+    next_region = -1;
+    next_index = -1;
+    position = 0;
+    taken = 0;
+    met_codeword = 0;
+    met_stall = 0;
+    met_idle = 0;
+    met_job = 0;
+    while (position < words.size()) begin
+      dj_reg_write writes[$];
+      tab_word_t chunk[$];
+      int count;
+      count = int'(urange(1, max_chunk));
+      for (int n = 0; n < count && position < words.size(); n++) chunk.push_back(words[position++]);
+      add_words(writes, slot, chunk, next_region, next_index);
+      burst(writes);
+      taken += table_writes;
+      met_codeword += with_codeword;
+      met_stall += with_stall;
+      met_idle += with_idle_encoder;
+      met_job += with_job;
+      if (max_pause > 0 && chance(50)) env.wait_cycles(int'(urange(1, max_pause)));
+    end
+  endtask
+
+  // random order in runs of one to four consecutive words, so that writes both follow a TAB_ADDR
+  // and ride on the index increment
+  function void shuffle_runs(ref tab_word_t words[$]);
+    int starts[$];
+    int order[$];
+    tab_word_t shuffled[$];
+    int position;
+    position = 0;
+    while (position < words.size()) begin
+      int length;
+      starts.push_back(position);
+      length = int'(urange(1, 4));
+      for (int n = 1; n < length && position + 1 < words.size(); n++) begin
+        if (words[position+1].region != words[position].region
+            || words[position+1].index != words[position].index + 1) begin
+          break;
+        end
+        position++;
+      end
+      position++;
+    end
+    foreach (starts[n]) order.push_back(n);
+    for (int n = order.size() - 1; n > 0; n--) begin
+      int pick;
+      int held;
+      pick = int'(urange(0, n));
+      held = order[n];
+      order[n] = order[pick];
+      order[pick] = held;
+    end
+    foreach (order[n]) begin
+      int last;
+      last = (order[n] + 1 < starts.size()) ? starts[order[n]+1] : words.size();
+      for (int w = starts[order[n]]; w < last; w++) shuffled.push_back(words[w]);
+    end
+    words = shuffled;
+  endfunction
+
+  function dj_tab_code image_of(string case_name, string overrides);
+    dj_tab_code code;
+    code = new();
+    code.case_name = case_name;
+    code.overrides = overrides;
+    env.model.image(case_name, overrides, code.words);
+    env.drop_unheld(code.words);
+    code.info = new();
+    code.info.case_name = case_name;
+    code.info.overrides = overrides;
+    code.info.from_image(code.words);
+    return code;
+  endfunction
+
+  function bit in_region(tab_word_t word, int regions[$]);
+    foreach (regions[n]) if (int'(word.region) == regions[n]) return 1;
+    return 0;
+  endfunction
+
+  // A generator word matters only for rows below Z and the bits of j < Kb, m < Mb. A shift
+  // matters only where its block column has a bit that is not shortened.
+  function bit word_used(dj_tab_code code, tab_word_t word);
+    dj_code_info info;
+    int index;
+    info = code.info;
+    index = int'(word.index);
+    case (word.region)
+      32'(TAB_GEN): return index / 16 < info.z && 32 * (index % 16) <= (info.kb - 1) * 6 + info.mb - 1;
+      32'(TAB_DENSE): return index / 32 < info.nfix && (index / 4) % 8 < info.mb;
+      32'(TAB_SHIFT): begin
+        if (index / 128 >= info.mb || index % 128 >= info.nb) return 0;
+        return index % 128 >= info.kb || info.shortened_lanes(index % 128) < info.z;
+      end
+      default: return index < 4 || (index >= 8 && index < 8 + info.nfix);
+    endcase
+  endfunction
+
+  function tab_word_t pick_word(dj_tab_code code, int region, int row = -1);
+    tab_word_t picks[$];
+    foreach (code.words[w]) begin
+      if (int'(code.words[w].region) != region || !word_used(code, code.words[w])) continue;
+      if (row >= 0 && int'(code.words[w].index) / 16 != row) continue;
+      picks.push_back(code.words[w]);
+    end
+    if (picks.size() == 0) tb_fail($sformatf("no word of region %0d to pick in %s", region,
+                                            code.describe()));
+    return picks[urange(0, picks.size() - 1)];
+  endfunction
+
+  // A spoiled word differs from the image wherever the code reads it. An invalid parameter word
+  // makes a commit fail, so a late or lost last write shows as SLVERR.
+  function tab_word_t spoiled(dj_tab_code code, tab_word_t word, bit invalid = 0);
+    tab_word_t bad;
+    dj_code_info info;
+    info = code.info;
+    bad = word;
+    case (word.region)
+      32'(TAB_SHIFT): bad.data = 32'((int'(word.data[6:0]) + int'(urange(1, info.z - 1))) % info.z);
+      32'(TAB_GEN), 32'(TAB_DENSE): bad.data = ~word.data;
+      default: begin
+        if (word.index != 2) tb_fail("only parameter word 2 is spoiled");
+        if (invalid) bad.data[22:16] = 7'(info.z);
+        else bad.data[12:0] = 13'(info.n_short + int'(urange(1, 8)));
+      end
+    endcase
+    return bad;
+  endfunction
+
+  function tab_word_t param_word(dj_tab_code code, int index);
+    foreach (code.words[w]) begin
+      if (code.words[w].region == 32'(TAB_PARAM) && int'(code.words[w].index) == index) begin
+        return code.words[w];
+      end
+    end
+    tb_fail($sformatf("parameter word %0d missing from the image", index));
+    return code.words[0];
+  endfunction
+
+  // K used words of the given regions, the race word left out
+  function void pick_spoils(dj_tab_code code, int regions[$], int count, tab_word_t race,
+                            ref tab_word_t good[$]);
+    tab_word_t pool[$];
+    good.delete();
+    foreach (code.words[w]) begin
+      if (!in_region(code.words[w], regions) || !word_used(code, code.words[w])) continue;
+      if (code.words[w].region == race.region && code.words[w].index == race.index) continue;
+      pool.push_back(code.words[w]);
+    end
+    for (int n = 0; n < count && pool.size() > 0; n++) begin
+      int pick;
+      pick = int'(urange(0, pool.size() - 1));
+      good.push_back(pool[pick]);
+      pool.delete(pick);
+    end
+    shuffle_runs(good);
+  endfunction
+
+  // testbench view of the banks
+  function void set_shadow(int slot, dj_tab_code code);
+    int shadow;
+    shadow = 1 - env.active_bank[slot];
+    env.bank_info[slot][shadow] = code.info;
+    hd_monitor.banks[slot][shadow] = code.info;
+  endfunction
+
+  function void committed(int slot);
+    env.active_bank[slot] = 1 - env.active_bank[slot];
+    env.sb.active_code[slot] = env.bank_info[slot][env.active_bank[slot]];
+  endfunction
+
+  // burst with the race word, the commit and the first request on the new code behind it
+  function void race_writes(ref dj_reg_write writes[$], input int slot, input tab_word_t race);
+    int next_region;
+    int next_index;
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, slot, '{race}, next_region, next_index);
+    if (env.model.commit(slot)) tb_fail($sformatf("model refused the commit of slot %0d", slot));
+    writes.push_back(reg_write(REG_TAB_COMMIT, slot, $sformatf("TAB_COMMIT slot %0d", slot)));
+    committed(slot);
+  endfunction
+
+  function void note_race(int commit_index, string what);
+    longint unsigned gap;
+    gap = accept_cycles[commit_index] - accept_cycles[commit_index-1];
+    if (gap < race_gap_min) race_gap_min = gap;
+    if (gap > race_gap_max) race_gap_max = gap;
+    races++;
+    $display("TAB race %0d: last %s word taken at cycle %0d, commit %0d cycles later", races, what,
+             accept_cycles[commit_index-1], gap);
+  endfunction
+
+  // encoder side
+  task automatic feed(int slot);
+    feeder_running = 1;
+    while (feeding) begin
+      if (enc.driver.pending() < 2) void'(enc.send_new(slot, 10));
+      env.wait_cycles(1);
+    end
+    feeder_running = 0;
+  endtask
+
+  task automatic start_feed(int slot);
+    if (feeding) return;
+    feeding = 1;
+    fork
+      feed(slot);
+    join_none
+    env.wait_cycles(1);
+  endtask
+
+  // every start beat taken, so none can bind between the model's commit and the block's
+  task automatic stop_feed();
+    feeding = 0;
+    while (feeder_running) env.wait_cycles(1);
+    for (int cycle = 0; enc.driver.pending() != 0; cycle++) begin
+      if (cycle > 50000) tb_fail("encoder input not drained");
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task automatic wait_enc_shadow_free();
+    for (int cycle = 0; enc.sb.outputs < bound_at_commit; cycle++) begin
+      if (cycle > 50000) tb_fail("codewords on the old bank not out");
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(2);
+  endtask
+
+  // Information bit of list position f set against c0 at that position, so that dense row f is
+  // added to this codeword.
+  function void force_dense_row(dj_enc_word word, dj_tab_code code, int f);
+    logic [31:0] gen[int];
+    dj_code_info info;
+    int column;
+    int lane;
+    int position;
+    bit c0;
+    info = code.info;
+    foreach (code.words[w]) begin
+      if (code.words[w].region == 32'(TAB_GEN)) gen[int'(code.words[w].index)] = code.words[w].data;
+    end
+    column = info.fix_col[f];
+    lane = info.fix_lane[f];
+    c0 = 0;
+    position = 0;
+    for (int j = 0; j < info.kb; j++) begin
+      for (int t = info.shortened_lanes(j); t < info.z; t++) begin
+        if (word.info[position]) begin
+          int row;
+          int bit_index;
+          row = (lane - t + info.z) % info.z;
+          bit_index = j * 6 + column;
+          if (gen.exists(row * 16 + bit_index / 32)) c0 ^= gen[row*16+bit_index/32][bit_index%32];
+        end
+        position++;
+      end
+    end
+    position = info.kout - info.nfix + f;
+    word.info[position] = !c0;
+    word.driven[position/ENC_DATA_W][position%ENC_DATA_W] = !c0;
+    word.kind = $sformatf("codeword with dense row %0d", f);
+  endfunction
+
+  task automatic enc_race(int slot, tab_word_t race, dj_tab_code code, string what,
+                          bit on_accept = 0);
+    dj_reg_write writes[$];
+    dj_enc_word first;
+    int commit_index;
+    stop_feed();
+    race_writes(writes, slot, race);
+    commit_index = writes.size() - 1;
+    bound_at_commit = enc.sb.bound;
+    first = enc.make_word(slot, 0, 0);
+    first.kind = "first codeword after the commit";
+    if (race.region == 32'(TAB_DENSE)) force_dense_row(first, code, int'(race.index) / 32);
+    burst(writes, first, commit_index, on_accept);
+    note_race(commit_index, what);
+    for (int cycle = 0; !first.bound; cycle++) begin
+      if (cycle > 20000) tb_fail("first codeword after the commit not taken");
+      env.wait_cycles(1);
+    end
+    if (first.first_cycle <= accept_cycles[commit_index]) tb_fail("first codeword taken before the commit");
+    if (first.first_cycle - accept_cycles[commit_index] > first_bind_max) begin
+      first_bind_max = first.first_cycle - accept_cycles[commit_index];
+    end
+    if (first.code != code.info) tb_fail({first.name(), ": not bound to the committed code"});
+  endtask
+
+  // a whole image of another code into the shadow of the slot that streams, then seven commits
+  // alternating the two codes, each with a few words spoiled and written again
+  task automatic t_enc();
+    dj_tab_code codes[2];
+    dj_tab_code target;
+    tab_word_t words[$];
+    tab_word_t race;
+    dj_reg_write writes[$];
+    int next_region;
+    int next_index;
+    int unsigned taken;
+    int unsigned met_codeword;
+    int unsigned met_stall;
+    int unsigned met_idle;
+    int unsigned met_job;
+    int phases[6];
+    int regions[6];
+    logic [31:0] errors;
+    enc.start();
+    codes[0] = image_of(env.smallest_case(), "");
+    codes[1] = image_of((env.cfg.lanes >= 73) ? env.case_long : env.case_short, "n_short=37 q=1");
+    $display("TAB streaming %s, writing %s (%0d words)", codes[0].describe(), codes[1].describe(),
+             codes[1].words.size());
+    env.load_code(0, codes[0].case_name, codes[0].overrides);
+
+    // shadow filled with the complement of the new generator and dense rows while idle
+    foreach (codes[1].words[w]) begin
+      if (in_region(codes[1].words[w], '{int'(TAB_GEN), int'(TAB_DENSE)})) begin
+        words.push_back(spoiled(codes[1], codes[1].words[w]));
+      end
+    end
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, 0, words, next_region, next_index);
+    burst(writes);
+    if (with_idle_encoder != table_writes) tb_fail("encoder not idle while the shadow was filled");
+
+    // the whole image in random order while the encoder streams, all but one generator word of row 0
+    set_shadow(0, codes[1]);
+    enc.monitor.mode = ENC_SINK_RANDOM;
+    enc.monitor.ready_percent = 90;
+    start_feed(0);
+    race = pick_word(codes[1], int'(TAB_GEN), 0);
+    words = codes[1].words.find(word) with (word.region != race.region || word.index != race.index);
+    shuffle_runs(words);
+    write_chunks(0, words, 24, 6, taken, met_codeword, met_stall, met_idle, met_job);
+    streamed_writes += taken;
+    streamed_with_codeword += met_codeword;
+    enc_race(0, race, codes[1], "generator");
+
+    // each round writes the shadow while the encoder is stalled, idle or streaming
+    phases = '{0, 1, 2, 0, 1, 2};
+    regions = '{int'(TAB_DENSE), int'(TAB_PARAM), int'(TAB_GEN), int'(TAB_DENSE), int'(TAB_PARAM),
+               int'(TAB_GEN)};
+    foreach (phases[round]) begin
+      tab_word_t good[$];
+      tab_word_t bad[$];
+      string what;
+      target = codes[round % 2];
+      start_feed(0);
+      wait_enc_shadow_free();
+
+      if (regions[round] == int'(TAB_PARAM)) begin
+        race = param_word(target, 2);
+        what = "parameter";
+      end else begin
+        race = pick_word(target, regions[round], (round == 2) ? 0 : -1);
+        what = (regions[round] == int'(TAB_GEN)) ? "generator" : "dense-row";
+      end
+      pick_spoils(target, '{int'(TAB_GEN), int'(TAB_DENSE)}, 12, race, good);
+      foreach (good[w]) bad.push_back(spoiled(target, good[w]));
+      bad.push_back(spoiled(target, race, round == 1));
+      write_chunks(0, bad, 4, 6, taken, met_codeword, met_stall, met_idle, met_job);
+      streamed_writes += taken;
+      streamed_with_codeword += met_codeword;
+      set_shadow(0, target);
+
+      case (phases[round])
+        0: begin
+          int held;
+          enc.monitor.mode = ENC_SINK_GATED;
+          enc.monitor.allowed_beats = 0;
+          held = 0;
+          for (int cycle = 0; held < 64; cycle++) begin
+            if (cycle > 20000) tb_fail("encoder input never held by the output stall");
+            env.wait_cycles(1);
+            held = (vif.s_enc.tvalid && !vif.s_enc_ready) ? held + 1 : 0;
+          end
+          write_chunks(0, good, 4, 3, taken, met_codeword, met_stall, met_idle, met_job);
+          if (met_stall != taken) begin
+            tb_fail($sformatf("%0d of %0d table writes taken with the output stalled", met_stall, taken));
+          end
+          stalled_writes += taken;
+          enc.monitor.mode = ENC_SINK_RANDOM;
+        end
+        1: begin
+          stop_feed();
+          enc.wait_done(100000, "encoder idle before table writes");
+          env.wait_cycles(int'(urange(0, 8)));
+          write_chunks(0, good, 8, 0, taken, met_codeword, met_stall, met_idle, met_job);
+          if (met_idle != taken) begin
+            tb_fail($sformatf("%0d of %0d table writes taken with the encoder idle", met_idle, taken));
+          end
+          idle_writes += taken;
+        end
+        default: begin
+          write_chunks(0, good, 4, 6, taken, met_codeword, met_stall, met_idle, met_job);
+          streamed_writes += taken;
+          streamed_with_codeword += met_codeword;
+        end
+      endcase
+      enc_race(0, race, target, what);
+      for (int n = 0; n < 3; n++) void'(enc.send_new(0, 20));
+    end
+
+    start_feed(0);
+    env.wait_cycles(300);
+    stop_feed();
+    enc.wait_done(100000, "end of test");
+    $display({"TAB encoder: %0d codewords out, %0d table writes while streaming (%0d with a codeword ",
+              "in flight), %0d with the output stalled, %0d with the encoder idle"}, enc.sb.outputs,
+             streamed_writes, streamed_with_codeword, stalled_writes, idle_writes);
+    $display("TAB races %0d, commit %0d to %0d cycles after the last word, first codeword at most %0d cycles after the commit",
+             races, race_gap_min, race_gap_max, first_bind_max);
+    if (streamed_with_codeword * 10 < streamed_writes * 9) begin
+      tb_fail("fewer than 9 in 10 table writes while streaming met a codeword in flight");
+    end
+    env.read_err(errors);
+    if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
+  endtask
+
+  // A start beat offered from the cycle a commit is taken must bind the committed bank, because the
+  // commit takes effect in the cycle of the write.
+  task automatic t_bind();
+    dj_tab_code codes[2];
+    tab_word_t words[$];
+    tab_word_t race;
+    dj_reg_write writes[$];
+    int next_region;
+    int next_index;
+    logic [31:0] errors;
+    enc.start();
+    codes[0] = image_of(env.smallest_case(), "");
+    codes[1] = image_of(env.case_short, "n_short=37 q=1");
+    env.load_code(0, codes[0].case_name, codes[0].overrides);
+    race = pick_word(codes[1], int'(TAB_GEN), 0);
+    words = codes[1].words.find(word) with (word.region != race.region || word.index != race.index);
+    words.push_back(spoiled(codes[1], race));
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, 0, words, next_region, next_index);
+    burst(writes);
+    enc.monitor.mode = ENC_SINK_RANDOM;
+    enc.monitor.ready_percent = 90;
+    for (int round = 0; round < 4; round++) begin
+      dj_tab_code target;
+      target = codes[(round + 1) % 2];
+      start_feed(0);
+      wait_enc_shadow_free();
+      if (round > 0) begin
+        race = pick_word(target, int'(TAB_GEN), 0);
+        writes.delete();
+        next_region = -1;
+        next_index = -1;
+        add_words(writes, 0, '{spoiled(target, race)}, next_region, next_index);
+        burst(writes);
+      end
+      set_shadow(0, target);
+      enc_race(0, race, target, "generator", 1);
+      enc.wait_outputs(bound_at_commit + 1);
+      for (int n = 0; n < 2; n++) void'(enc.send_new(0, 0));
+    end
+    enc.wait_done(100000, "end of test");
+    $display("TAB races %0d, first codeword at most %0d cycles after the commit", races, first_bind_max);
+    env.read_err(errors);
+    if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
+  endtask
+
+  // decoder side
+  task automatic traffic(int slot);
+    traffic_running = 1;
+    while (traffic_on) begin
+      dj_frame frame;
+      bit noiseless;
+      if (env.sb.outstanding() >= 6) begin
+        env.wait_cycles(1);
+        continue;
+      end
+      noiseless = chance(30);
+      frame = env.encoded_frame(slot, 4.0 + 0.5 * real'(urange(0, 7)), noiseless);
+      env.job_with_frame(env.desc(slot, chance(30) ? 0 : int'(urange(2, 12)), int'(urange(0, 2)),
+                                  chance(70)), frame, chance(30) ? 20 : 0);
+    end
+    traffic_running = 0;
+  endtask
+
+  task automatic start_traffic(int slot);
+    if (traffic_on) return;
+    traffic_on = 1;
+    fork
+      traffic(slot);
+    join_none
+    env.wait_cycles(1);
+  endtask
+
+  task automatic stop_traffic();
+    traffic_on = 0;
+    while (traffic_running) env.wait_cycles(1);
+  endtask
+
+  task automatic wait_dec_shadow_free();
+    for (int cycle = 0; env.sb.outputs < pushed_at_commit; cycle++) begin
+      if (cycle > 100000) tb_fail("jobs on the old bank not out");
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(2);
+  endtask
+
+  // the race word, the commit and a push of a noiseless frame on the new code, back to back
+  task automatic dec_race(int slot, tab_word_t race, dj_tab_code code, string what);
+    dj_reg_write writes[$];
+    dj_job job;
+    dj_frame frame;
+    logic [31:0] descriptor;
+    int commit_index;
+    stop_traffic();
+    race_writes(writes, slot, race);
+    commit_index = writes.size() - 1;
+    pushed_at_commit = env.sb.pushed;
+    frame = env.encoded_frame(slot, 0.0, 1);
+    frame.kind = "noiseless codeword, first after the commit";
+    descriptor = env.desc(slot, 8, int'(urange(0, 2)), 1);
+    job = new();
+    job.desc = descriptor;
+    job.slot = slot;
+    job.limit = 8;
+    job.reject = env.model.push(descriptor);
+    if (job.reject) tb_fail("model rejects the first job after the commit");
+    job.code = env.code_of(slot);
+    writes.push_back(reg_write(REG_SQ_PUSH, descriptor, "SQ_PUSH"));
+    env.send(frame);
+    burst(writes);
+    env.sb.job_pushed(job);
+    note_race(commit_index, what);
+    if (job.code != code.info) tb_fail({job.name(), ": not bound to the committed code"});
+  endtask
+
+  // shifts and parameters of another code into the shadow of the slot that decodes, then six
+  // commits alternating the two codes, each with a few shifts or a parameter spoiled and written
+  // again
+  task automatic t_dec();
+    dj_tab_code codes[2];
+    dj_tab_code target;
+    tab_word_t words[$];
+    tab_word_t race;
+    dj_reg_write writes[$];
+    int next_region;
+    int next_index;
+    int unsigned taken;
+    int unsigned met_codeword;
+    int unsigned met_stall;
+    int unsigned met_idle;
+    int unsigned met_job;
+    int unsigned frames_new;
+    codes[0] = image_of(env.case_short, "");
+    codes[1] = image_of("c1920", "n_short=30");
+    $display("TAB decoding %s, writing %s", codes[0].describe(), codes[1].describe());
+    env.load_code(0, codes[0].case_name, codes[0].overrides);
+
+    // while idle, the new code's generator and dense rows, and its shifts spoiled
+    words = codes[1].words.find(word) with (word.region == 32'(TAB_GEN) || word.region == 32'(TAB_DENSE));
+    foreach (codes[1].words[w]) begin
+      if (codes[1].words[w].region == 32'(TAB_SHIFT)) words.push_back(spoiled(codes[1], codes[1].words[w]));
+    end
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, 0, words, next_region, next_index);
+    burst(writes);
+    set_shadow(0, codes[1]);
+
+    // shifts and parameters in random order while frames decode
+    env.sink.set_mode(SINK_RANDOM);
+    env.sink.ready_percent = 80;
+    start_traffic(0);
+    env.wait_cycles(200);
+    race = pick_word(codes[1], int'(TAB_SHIFT));
+    words = codes[1].words.find(word) with ((word.region == 32'(TAB_SHIFT) || word.region == 32'(TAB_PARAM))
+                                            && (word.region != race.region || word.index != race.index));
+    shuffle_runs(words);
+    write_chunks(0, words, 16, 40, taken, met_codeword, met_stall, met_idle, met_job);
+    decoding_writes += taken;
+    decoding_with_job += met_job;
+    dec_race(0, race, codes[1], "shift");
+
+    for (int round = 0; round < 6; round++) begin
+      tab_word_t good[$];
+      tab_word_t bad[$];
+      bit shift_race;
+      target = codes[round % 2];
+      shift_race = round % 3 != 0;
+      start_traffic(0);
+      wait_dec_shadow_free();
+      race = shift_race ? pick_word(target, int'(TAB_SHIFT)) : param_word(target, 2);
+      pick_spoils(target, '{int'(TAB_SHIFT)}, 24, race, good);
+      foreach (good[w]) bad.push_back(spoiled(target, good[w]));
+      bad.push_back(spoiled(target, race, round == 3));
+      write_chunks(0, bad, 8, 30, taken, met_codeword, met_stall, met_idle, met_job);
+      decoding_writes += taken;
+      decoding_with_job += met_job;
+      set_shadow(0, target);
+      write_chunks(0, good, 8, 30, taken, met_codeword, met_stall, met_idle, met_job);
+      decoding_writes += taken;
+      decoding_with_job += met_job;
+      dec_race(0, race, target, shift_race ? "shift" : "parameter");
+    end
+
+    start_traffic(0);
+    wait_dec_shadow_free();
+    stop_traffic();
+    env.wait_done();
+    env.check_idle();
+    frames_new = 0;
+    foreach (env.sb.finished_q[n]) if (env.sb.finished_q[n].code.case_name == "c1920") frames_new++;
+    $display("TAB decoder: %0d frames (%0d on c1920), %0d table writes while decoding (%0d with a job in the block)",
+             env.sb.outputs, frames_new, decoding_writes, decoding_with_job);
+    $display("TAB races %0d, commit %0d to %0d cycles after the last word", races, race_gap_min,
+             race_gap_max);
+    if (decoding_with_job * 10 < decoding_writes * 9) begin
+      tb_fail("fewer than 9 in 10 table writes met a job in the block");
+    end
+    if (env.sb.clean_checks < 7) tb_fail($sformatf("%0d noiseless frames checked", env.sb.clean_checks));
+    begin
+      logic [31:0] errors;
+      env.read_err(errors);
+      if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
+    end
+  endtask
+endclass
