@@ -288,6 +288,17 @@ class dj_tab_tests;
     return 0;
   endfunction
 
+  // Words of the given regions in image order, one word left out. This is a loop, because a
+  // find() with clause that reads a local struct is compiled wrongly by Verilator 5.052.
+  function void select(dj_tab_code code, int regions[$], tab_word_t skip, ref tab_word_t words[$]);
+    words.delete();
+    foreach (code.words[w]) begin
+      if (!in_region(code.words[w], regions)) continue;
+      if (code.words[w].region == skip.region && code.words[w].index == skip.index) continue;
+      words.push_back(code.words[w]);
+    end
+  endfunction
+
   // A generator word matters only for rows below Z and the bits of j < Kb, m < Mb. A shift
   // matters only where its block column has a bit that is not shortened.
   function bit word_used(dj_tab_code code, tab_word_t word);
@@ -308,6 +319,7 @@ class dj_tab_tests;
 
   function tab_word_t pick_word(dj_tab_code code, int region, int row = -1);
     tab_word_t picks[$];
+    int pick;
     foreach (code.words[w]) begin
       if (int'(code.words[w].region) != region || !word_used(code, code.words[w])) continue;
       if (row >= 0 && int'(code.words[w].index) / 16 != row) continue;
@@ -315,7 +327,8 @@ class dj_tab_tests;
     end
     if (picks.size() == 0) tb_fail($sformatf("no word of region %0d to pick in %s", region,
                                             code.describe()));
-    return picks[urange(0, picks.size() - 1)];
+    pick = int'(urange(0, picks.size() - 1));
+    return picks[pick];
   endfunction
 
   // A spoiled word differs from the image wherever the code reads it. An invalid parameter word
@@ -541,7 +554,7 @@ class dj_tab_tests;
     enc.monitor.ready_percent = 90;
     start_feed(0);
     race = pick_word(codes[1], int'(TAB_GEN), 0);
-    words = codes[1].words.find(word) with (word.region != race.region || word.index != race.index);
+    select(codes[1], '{0, 1, 2, 3}, race, words);
     shuffle_runs(words);
     write_chunks(0, words, 24, 6, taken, met_codeword, met_stall, met_idle, met_job);
     streamed_writes += taken;
@@ -644,7 +657,7 @@ class dj_tab_tests;
     codes[1] = image_of(env.case_short, "n_short=37 q=1");
     env.load_code(0, codes[0].case_name, codes[0].overrides);
     race = pick_word(codes[1], int'(TAB_GEN), 0);
-    words = codes[1].words.find(word) with (word.region != race.region || word.index != race.index);
+    select(codes[1], '{0, 1, 2, 3}, race, words);
     words.push_back(spoiled(codes[1], race));
     next_region = -1;
     next_index = -1;
@@ -753,6 +766,7 @@ class dj_tab_tests;
     dj_tab_code target;
     tab_word_t words[$];
     tab_word_t race;
+    tab_word_t none;
     dj_reg_write writes[$];
     int next_region;
     int next_index;
@@ -763,12 +777,15 @@ class dj_tab_tests;
     int unsigned met_job;
     int unsigned frames_new;
     codes[0] = image_of(env.case_short, "");
+    none.region = 7;
+    none.index = 0;
+    none.data = 0;
     codes[1] = image_of("c1920", "n_short=30");
     $display("TAB decoding %s, writing %s", codes[0].describe(), codes[1].describe());
     env.load_code(0, codes[0].case_name, codes[0].overrides);
 
     // while idle, the new code's generator and dense rows, and its shifts spoiled
-    words = codes[1].words.find(word) with (word.region == 32'(TAB_GEN) || word.region == 32'(TAB_DENSE));
+    select(codes[1], '{int'(TAB_GEN), int'(TAB_DENSE)}, none, words);
     foreach (codes[1].words[w]) begin
       if (codes[1].words[w].region == 32'(TAB_SHIFT)) words.push_back(spoiled(codes[1], codes[1].words[w]));
     end
@@ -784,8 +801,7 @@ class dj_tab_tests;
     start_traffic(0);
     env.wait_cycles(200);
     race = pick_word(codes[1], int'(TAB_SHIFT));
-    words = codes[1].words.find(word) with ((word.region == 32'(TAB_SHIFT) || word.region == 32'(TAB_PARAM))
-                                            && (word.region != race.region || word.index != race.index));
+    select(codes[1], '{int'(TAB_SHIFT), int'(TAB_PARAM)}, race, words);
     shuffle_runs(words);
     write_chunks(0, words, 16, 40, taken, met_codeword, met_stall, met_idle, met_job);
     decoding_writes += taken;
