@@ -630,9 +630,10 @@ class dj_tab_tests;
     env.wait_cycles(300);
     stop_feed();
     enc.wait_done(100000, "end of test");
-    $display({"TAB encoder: %0d codewords out, %0d table writes while streaming (%0d with a codeword ",
-              "in flight), %0d with the output stalled, %0d with the encoder idle"}, enc.sb.outputs,
-             streamed_writes, streamed_with_codeword, stalled_writes, idle_writes);
+    $display("%s", $sformatf({"TAB encoder: %0d codewords out, %0d table writes while streaming (%0d ",
+                              "with a codeword in flight), %0d with the output stalled, %0d with the ",
+                              "encoder idle"}, enc.sb.outputs, streamed_writes, streamed_with_codeword,
+                             stalled_writes, idle_writes));
     $display("TAB races %0d, commit %0d to %0d cycles after the last word, first codeword at most %0d cycles after the commit",
              races, race_gap_min, race_gap_max, first_bind_max);
     if (streamed_with_codeword * 10 < streamed_writes * 9) begin

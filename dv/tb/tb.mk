@@ -34,7 +34,8 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
   limits puncture short_long nfix_zero slots_high et_limit \
   enc_idle full_mode stats throughput throughput_full throughput_long activity enc_codes \
   enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray enc_reset \
-  enc_reset_first enc_reset_out enc_throughput stats_sat r13
+  enc_reset_first enc_reset_out enc_throughput stats_sat r13 tab_traffic_enc tab_traffic_dec \
+  tab_commit_bind
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
@@ -47,7 +48,7 @@ TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
 TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS),$(foreach s,1 2 3,$(b)/$(t)/$(s))))
 
 # run and reported, but not failing CI, each with its reason in the README's known issues
-TB_KNOWN_FAILING :=
+TB_KNOWN_FAILING := tab_commit_bind
 
 .PHONY: tb-build test-top test-matrix tb-build-all lint-tb-build sim-speed
 
