@@ -184,21 +184,22 @@ state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
 The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
 32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
 columns, code s4), because the shipped build and p2 are too large to build in
-Verilator here, while the gate build keeps every unit of the block in 164,398
+Verilator here, while the gate build keeps every unit of the block in 166,504
 cells. Only the RAM and clock-gate wrappers stay behavioural, and the two RAMs
 of the gate build that map to SRAM macros run on the kit's own SRAM models.
 Tests `clean`, `random` (24 noisy frames, each compared with the model) and
 `enc_loopback` pass on the netlist and on the RTL of the gate build, and their
 port traces (every `dj_ldpc` port in every cycle) are identical on the two: 612,
-1,389 and 638 cycles. The Icarus reset check of the whole netlist from X finds
+1,389 and 642 cycles. The Icarus reset check of the whole netlist from X finds
 every control output known after reset, with an AXI4-Lite access and a stream
 beat in the first cycle after reset behaving as specified. These results come
-from the RTL before the code-table port registers; `make gate` has not been run
-since. The earlier difference in cycle counts between netlist and RTL came from
+from the present RTL, with the code-table port registers and the registered
+code-table writes. The earlier difference in cycle counts between netlist and RTL came from
 the testbench, which drew its stimulus from the same random generator as the
 checkers bound into the RTL, so one seed gave different stimulus on the two
-(verification plan, section Gate-level checks). The target took about 37
-minutes of summed step time on a loaded machine, with a peak of 2.8 GB.
+(verification plan, section Gate-level checks). The target took about 77
+minutes of summed step time on a machine loaded with layout runs, with a peak
+of 2.7 GB.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout). The
