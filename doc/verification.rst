@@ -874,35 +874,35 @@ Port                      Control bits
 ========================= =================================
 
 The figures below come from one run of ``make gate`` on an 8-core machine shared
-with other builds (load 11 to 20). The peak is that of the largest single
-process of the step.
+with ten layout runs and other builds (load 25 to 35). The peak is that of the
+largest single process of the step.
 
 ============================= =========== =========== ==========================================
 Step                          Wall time   Peak memory Result
 ============================= =========== =========== ==========================================
 ``gate-sram-models``                                  PASS, 11 model files
-``gate-rtl``                  9 min 44 s  0.7 GB      PASS, alongside synthesis
-``gate-synth``                15 min 53 s 1.7 GB      PASS, 165,525 cells with the black boxes,
+``gate-rtl``                  16 min 16 s 0.7 GB      PASS, alongside synthesis
+``gate-synth``                32 min 48 s 1.7 GB      PASS, 166,504 cells in the cell report,
                                                       no resized connection
-``gate-build``                9 min 24 s  2.7 GB      PASS, macro models of 256 x 64 and
+``gate-build``                20 min 55 s 2.7 GB      PASS, macro models of 256 x 64 and
                                                       512 x 64 in the testbench
-``gate-test-clean``           2 s         38 MB       PASS, 2 frames, 613 cycles
-``gate-trace-clean``          1 s         38 MB       PASS, 612 traced cycles identical
-``gate-test-random``          5 s         38 MB       PASS, 24 frames (7 of them not decoded to
+``gate-test-clean``           4 s         38 MB       PASS, 2 frames, 613 cycles
+``gate-trace-clean``          2 s         38 MB       PASS, 612 traced cycles identical
+``gate-test-random``          7 s         38 MB       PASS, 24 frames (7 of them not decoded to
                                                       a codeword), 1,390 cycles
-``gate-trace-random``         1 s         38 MB       PASS, 1,389 traced cycles identical
-``gate-test-enc_loopback``    1 s         32 MB       PASS, 4 codewords encoded and decoded,
-                                                      639 cycles
-``gate-trace-enc_loopback``   1 s         32 MB       PASS, 638 traced cycles identical
-``gate-reset``                2 min 8 s   1.9 GB      PASS, all 10 control bits known in all 60
+``gate-trace-random``         2 s         38 MB       PASS, 1,389 traced cycles identical
+``gate-test-enc_loopback``    2 s         32 MB       PASS, 4 codewords encoded and decoded,
+                                                      643 cycles
+``gate-trace-enc_loopback``   2 s         31 MB       PASS, 642 traced cycles identical
+``gate-reset``                6 min 20 s  1.9 GB      PASS, all 10 control bits known in all 60
                                                       cycles, AW, W and AR taken in cycle 2, the
                                                       LLR beat in cycle 6 and the reject beat
                                                       in cycle 10, and FAIL on all 10 bits with
                                                       ``+SKIP_RESET``
 ============================= =========== =========== ==========================================
 
-The whole target took 27 min 36 s. As a check that the netlist tests see the
-netlist, the XOR of ``lambda_i[117]`` in ``dj_vnu_gate_0`` was turned into an
+The whole target took about 77 minutes. In an earlier run of the target, as a
+check that the netlist tests see the netlist, the XOR of ``lambda_i[117]`` in ``dj_vnu_gate_0`` was turned into an
 AND in a copy of the flattened netlist. Test ``random`` and its trace check
 failed on it (job 17 reported 18 corrected bits where the model has 17). Tests
 ``clean`` and ``enc_loopback`` and their trace checks still passed, so the fault
