@@ -236,15 +236,19 @@ dj_enc; dj_codetab has had no full run with the present configuration.
 
 ## Known issues
 
-- Test `tab_commit_bind` fails and is run in CI as known failing. When the
-  last generator word of a slot's shadow bank is written, the bank is
-  committed at once and an encoder start beat for that slot is offered from
-  the cycle the commit is taken, the first codeword after the commit ends
-  after 1 of its 15 output beats (2,048-bit code with 37 shortened bits,
-  seeds 1 to 3 on the shipped build). This is a data corruption at a commit
-  and its cause has not been found yet. Tests `tab_traffic_enc` and
-  `tab_traffic_dec`, which commit at the shortest register spacing but offer
-  the next codeword only after the commit's response, pass.
+- Test `tab_commit_bind` fails and is run in CI as known failing. The
+  interface specification says a commit makes the shadow bank active in the
+  cycle of the write, and a codeword binds the active bank when its first
+  beat is transferred. In the RTL the commit reaches the encoder's binding
+  later: with the commit write taken in cycle c, a start beat transferred in
+  cycle c+1 or c+2 binds the old bank and one in c+3 the new bank (2,048-bit
+  code with 37 shortened bits against code s8, seeds 1 to 3, shipped and z64
+  builds). The codeword is then a correct codeword of the old code, and the
+  old bank stays busy until it leaves, so a write to the new shadow gets
+  SLVERR. Either the specification names the cycle from which a commit binds
+  (after its write response) or the RTL binds from cycle c+1. Tests
+  `tab_traffic_enc` and `tab_traffic_dec`, which offer the next codeword or
+  job only after the commit's response, pass.
 - `make pnr` does not pass, and no run with the present configuration has
   finished (table above). Two faults of the flow configuration were found in
   those runs, and each needs a rerun of every unit. The hold edge of 0.1 ns,
