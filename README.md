@@ -243,7 +243,7 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   later: with the commit write taken in cycle c, a start beat transferred in
   cycle c+1 or c+2 binds the old bank and one in c+3 the new bank (2,048-bit
   code with 37 shortened bits against code s8, seeds 1 to 3, shipped and z64
-  builds). The codeword is then a correct codeword of the old code, and the
+  builds). The codeword is then encoded with the old code (its length), and the
   old bank stays busy until it leaves, so a write to the new shadow gets
   SLVERR. Either the specification names the cycle from which a commit binds
   (after its write response) or the RTL binds from cycle c+1. Tests
