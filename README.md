@@ -144,32 +144,30 @@ one OpenSTA run links the whole hierarchical netlist, so the paths between the
 partitions and the shared units are timed. Setup is checked at the slow corner
 (1.08 V, 125 °C) and hold at the fast corner (1.32 V, -40 °C), with wire-load
 estimates, an ideal clock and no placement. A flat run was not attempted. The
-figures come from the RTL before the code-table port registers, which add 912
-flops to dj_codetab (the generator and dense-row words leave the unit from a
-register and the encoder takes them one cycle later); `make synth` has not been
-run since.
+figures come from the present RTL, with the code-table port registers and the
+registered code-table writes.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
 | dj_part | 4 | 303,042 | 36,085 | 15 |
-| dj_enc | 1 | 127,535 | 14,029 | 3 |
-| dj_mexch | 1 | 94,523 | 13,441 | 0 |
-| dj_llrin | 1 | 32,804 | 3,399 | 52 |
-| dj_codetab | 1 | 11,915 | 3,799 | 28 |
+| dj_enc | 1 | 127,415 | 14,033 | 3 |
+| dj_mexch | 1 | 94,547 | 13,441 | 0 |
+| dj_llrin | 1 | 30,775 | 3,399 | 52 |
+| dj_codetab | 1 | 14,155 | 4,872 | 28 |
 | dj_jobq | 1 | 9,053 | 2,496 | 0 |
 | dj_out | 1 | 6,453 | 1,356 | 12 |
-| dj_stats | 1 | 6,370 | 1,208 | 0 |
-| dj_synd | 1 | 5,467 | 168 | 0 |
+| dj_stats | 1 | 6,403 | 1,208 | 0 |
+| dj_synd | 1 | 5,480 | 168 | 0 |
 | dj_sched | 1 | 1,716 | 266 | 0 |
 | dj_regs | 1 | 679 | 130 | 0 |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
-| Block | | 1,508,696 and 207,268 buffers from repair | 184,634 | 155 |
+| Block | | 1,508,857 and 207,634 buffers from repair | 185,711 | 155 |
 
 | Figure | Value |
 | --- | --- |
 | cell and macro area before placement | 37.7 mm² |
 | worst setup slack, slow corner | +0.85 ns, no failing endpoint |
-| three worst setup paths | +0.849 ns from encoder input TDATA to the dj_enc_in gearbox, +1.072 ns from the same input to the dj_enc_in ready register, +1.079 ns from the same input to the registered length error |
+| three worst setup paths | +0.849 ns from encoder input TDATA to the dj_enc_in gearbox, +1.022 ns from the dj_regs write address to the dj_codetab commit check, +1.072 ns from encoder input TDATA to the dj_enc_in ready register |
 | worst hold slack, fast corner, before hold repair | -0.29 ns at the data input of a dj_cnu sign SRAM |
 
 The decoder alone synthesizes to 1.35 million cells, about twice the plan's
