@@ -5,7 +5,8 @@ COV_TB_DIR := $(COV_DIR)/tb
 COV_BINARY := $(COV_TB_DIR)/ship/dj_tb_cov
 COV_WRAPPER := $(COV_TB_DIR)/ship/dj_tb
 COV_SOURCES := dv/coverage/dj_cov.vlt $(RTL_FILES) $(TB_SOURCES) dv/coverage/dj_tb_cover.sv
-COV_RUNS := $(filter ship/%,$(TB_CI_RUNS))
+# a known failing test stops before its end, so it adds no data and is left out
+COV_RUNS := $(filter-out $(foreach t,$(TB_KNOWN_FAILING),ship/$(t)/%),$(filter ship/%,$(TB_CI_RUNS)))
 
 # Toggle coverage is left out, because the target is lines and branches and toggle points on the
 # wide lane vectors would slow every test.

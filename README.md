@@ -246,7 +246,8 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   SLVERR. Either the specification names the cycle from which a commit binds
   (after its write response) or the RTL binds from cycle c+1. Tests
   `tab_traffic_enc` and `tab_traffic_dec`, which offer the next codeword or
-  job only after the commit's response, pass.
+  job only after the commit's response, pass. The coverage runs leave the
+  failing test out, because it stops before its end.
 - `make pnr` does not pass, and no run with the present configuration has
   finished (table above). Two faults of the flow configuration were found in
   those runs, and each needs a rerun of every unit. The hold edge of 0.1 ns,
