@@ -208,29 +208,37 @@ shipped size. The wiring between units is timed only by `make synth`. Every
 port budget now counts from a virtual clock at the unit's own insertion delay,
 and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-No unit has yet passed. dj_regs and dj_jobq reached the final report, routed
-with no router violation: dj_regs misses setup by 4 ps at the slow corner and
-dj_jobq misses hold by 0.146 ns at the fast corner on an output driven straight
-from a flop (the hold-edge fault under Known issues). The other runs were
-stopped where the table says, to free the machine for the test runs. Their routing, router violations and signed-off slacks are
-open. The table gives the worst slacks the flow reported at the stage named; figures after clock tree synthesis or
-global routing use estimated wiring, not a routed layout. These runs used the
-RTL before the code-table port registers, which change only dj_codetab and
-dj_enc; dj_codetab has had no full run with the present configuration.
+No unit has yet passed. The second attempt ran every unit with the hold split
+at the clock edge and the reset exceptions dropped before clock tree synthesis
+(microarchitecture, section Layout), dj_codetab on the registered code-table
+writes and dj_out filled to 30%. Eleven runs shared the machine with CI,
+synthesis and the gate-level checks, so they reached only the stages below in
+about three hours, and the runs still in placement or clock tree synthesis were
+stopped to free the machine. After clock tree synthesis no shipped-size unit
+without macros has a hold violation, where the first attempt had up to
+-0.268 ns on outputs driven from flops. The table gives the worst slacks at the
+stage named; figures after clock tree synthesis or global routing use
+estimated wiring, not a routed layout, and routing, router violations and
+signed-off slacks are open for every unit.
 
-| Unit | Size | Cells, macros | Stage reached | Setup, slow | Hold, fast |
-| --- | --- | --- | --- | --- | --- |
-| dj_part | 10 lanes | 46,509, 0 | stopped in global routing | +0.06 ns after clock tree | -0.268 ns after clock tree (`flip_last_o`) |
-| dj_regs | shipped | 752, 0 | finished: routed, no router violation | -0.004 ns (fails) | +0.056 ns |
-| dj_jobq | shipped | 8,940, 0 | finished: routed, no router violation | +0.099 ns | -0.146 ns (fails, `sq_count_o` straight from a flop) |
-| dj_stats | shipped | 5,981, 0 | stopped in detailed routing | +0.05 ns after global routing | +0.091 ns after clock tree |
-| dj_sched | shipped | 1,950, 0 | stopped in detailed routing with 1 violation left | -0.02 ns recovery after global routing | +0.044 ns after clock tree |
-| dj_synd | shipped | 6,274, 0 | stopped in detailed routing | +0.07 ns after global routing | +0.048 ns after clock tree |
-| dj_out | shipped | 10,461, 12 | failed in global routing with congestion, after 100 minutes | -0.48 ns after clock tree (`release_o`) | -0.043 ns after clock tree, hold repair within its buffer limit |
-| dj_mexch | 24 lanes | 32,488, 0 | stopped in global routing | +0.05 ns after clock tree | -0.119 ns after clock tree |
-| dj_llrin | shipped | 35,502, 52 | stopped in global routing | -1.60 ns after clock tree (`job_i` to the frame registers) | not reached |
-| dj_enc | 16 lanes | 45,774, 0 | stopped in global routing | -0.02 ns after clock tree (`s_enc_i` to the length error flop) | not reached |
-| dj_codetab | shipped | 18,171, 28 | clock tree only, for its latency figure | not measured | not measured |
+| Unit | Size | Stage reached, second attempt | Setup, slow | Hold, fast |
+| --- | --- | --- | --- | --- |
+| dj_part | 10 lanes | clock tree, stopped there | +0.06 ns | -0.17 ns, 8 endpoints (`flip_last_o` among them) |
+| dj_regs | shipped | detailed routing, 2 violations left at the 16th iteration | -0.01 ns after global routing, 6 endpoints | no violation after global routing |
+| dj_jobq | shipped | detailed routing | +0.02 ns after global routing | no violation after global routing |
+| dj_stats | shipped | detailed routing | +0.05 ns after global routing | no violation after global routing |
+| dj_sched | shipped | detailed routing | -0.02 ns after global routing, 1 endpoint | no violation after global routing |
+| dj_synd | shipped | global routing | +0.06 ns after clock tree | no violation after clock tree |
+| dj_out | shipped | global routing | -0.32 ns after clock tree, 53 endpoints | no violation after clock tree |
+| dj_mexch | 24 lanes | clock tree, stopped there | +0.05 ns | -0.02 ns, 10 endpoints |
+| dj_llrin | shipped | global placement, stopped there | not reached | not reached |
+| dj_enc | 16 lanes | placement, stopped there | not reached | not reached |
+| dj_codetab | shipped | global placement, stopped there | not reached | not reached |
+
+In the first attempt dj_regs and dj_jobq reached the final report, routed with
+no router violation, and missed by 4 ps of setup and 0.146 ns of hold at
+outputs driven from flops. dj_out failed global routing with congestion at 40%
+fill in the first attempt.
 
 ## Known issues
 
@@ -248,25 +256,23 @@ dj_enc; dj_codetab has had no full run with the present configuration.
   `tab_traffic_enc` and `tab_traffic_dec`, which offer the next codeword or
   job only after the commit's response, pass. The coverage runs leave the
   failing test out, because it stops before its end.
-- `make pnr` does not pass, and no run with the present configuration has
-  finished (table above). Two faults of the flow configuration were found in
-  those runs, and each needs a rerun of every unit. The hold edge of 0.1 ns,
-  with the repair margin of 0.2 ns, puts a delay cell of about 0.68 ns at the
-  slow corner on outputs driven straight from flops (dj_regs misses its 1.5 ns
-  deadline by 0.02 ns, and the early flops of dj_part cannot be repaired
-  without breaking setup). A hold edge at or below zero would move those cells
-  to the receivers' inputs. The reset exceptions are dropped only after the
-  repair of the clock tree step, so placement repair builds `rst_ni` as a
-  chain (16 buffers and about 6 ns in dj_sched, -0.63 ns recovery in dj_part
-  at the clock tree step); the exceptions should be dropped before clock tree
-  synthesis. In dj_codetab, `tab_req_i` reaches the macro write enable about
-  9.4 ns after the clock at the slow corner (estimate at clock tree synthesis)
-  against a 3.0 ns deadline plus the wire, and its clock tree reaches the
-  macros at 2.2 ns and the flops at up to 3.7 ns. dj_out failed global
-  routing with congestion at 40 % fill, its second failed attempt (the first,
-  on the earlier configuration, ran hold repair into its buffer limit).
-  dj_codetab and dj_part have each had one finished attempt on an earlier
-  configuration.
+- `make pnr` does not pass, and no unit has finished a run with the present
+  configuration (layout table above). The second attempt of every unit was
+  cut short by the machine's time, not by a failure, so every unit still
+  needs a full run on a machine free of other work. The flow faults of the first attempt are fixed: the hold
+  edge is at the clock (the 0.1 ns edge with the 0.2 ns repair margin put
+  about 0.68 ns of delay cells on outputs driven from flops), and the reset
+  exceptions are dropped before clock tree synthesis (placement repair had
+  built `rst_ni` as a chain of 16 buffers in dj_sched). The dj_codetab path
+  from `tab_req_i` to the macro write enable (about 9.4 ns in the first
+  attempt) is removed by the registered code-table writes, but its clock tree
+  reached the macros at 2.2 ns and the flops at up to 3.7 ns in the first
+  attempt, and that skew has not been addressed. dj_out misses setup by
+  0.32 ns after clock tree synthesis. dj_part and dj_mexch still have hold
+  violations after clock tree synthesis (-0.17 and -0.02 ns). In the first
+  attempt's dj_part the flops behind the clock gates were clocked up to
+  0.53 ns later than the ungated register tree at the fast corner, and the
+  clock tree step does not balance the two.
 - The CI wall times were taken on a loaded machine. On 2 cores the run took
   107 min 26 s, close to its limit of 120 minutes, and no figure on an idle
   2-core machine exists.
