@@ -270,9 +270,9 @@ fill in the first attempt.
   attempt, and that skew has not been addressed. dj_out misses setup by
   0.32 ns after clock tree synthesis. dj_part and dj_mexch still have hold
   violations after clock tree synthesis (-0.17 and -0.02 ns). In the first
-  attempt's dj_part the flops behind the clock gates were clocked up to
-  0.53 ns later than the ungated register tree at the fast corner, and the
-  clock tree step does not balance the two.
+  attempt's dj_part the latest clock pins were reached 0.53 ns after the
+  flops of the ungated register tree at the fast corner, so outputs from those
+  flops need hold delay against the unit's latency figure.
 - The CI wall times were taken on a loaded machine. On 2 cores the run took
   107 min 26 s, close to its limit of 120 minutes, and no figure on an idle
   2-core machine exists.
