@@ -212,9 +212,8 @@ No unit has yet passed. The second attempt ran every unit with the hold split
 at the clock edge and the reset exceptions dropped before clock tree synthesis
 (microarchitecture, section Layout), dj_codetab on the registered code-table
 writes and dj_out filled to 30%. Eleven runs shared the machine with CI,
-synthesis and the gate-level checks, so they reached only the stages below in
-about three hours, and the runs still in placement or clock tree synthesis were
-stopped to free the machine. After clock tree synthesis no shipped-size unit
+synthesis and the gate-level checks, so in about three and a half hours they
+reached only the stages below, where each was stopped to free the machine. After clock tree synthesis no shipped-size unit
 without macros has a hold violation, where the first attempt had up to
 -0.268 ns on outputs driven from flops. The table gives the worst slacks at the
 stage named; figures after clock tree synthesis or global routing use
@@ -223,17 +222,17 @@ signed-off slacks are open for every unit.
 
 | Unit | Size | Stage reached, second attempt | Setup, slow | Hold, fast |
 | --- | --- | --- | --- | --- |
-| dj_part | 10 lanes | clock tree, stopped there | +0.06 ns | -0.17 ns, 8 endpoints (`flip_last_o` among them) |
+| dj_part | 10 lanes | clock tree | +0.06 ns | -0.17 ns, 8 endpoints (`flip_last_o` among them) |
 | dj_regs | shipped | detailed routing, 2 violations left at the 16th iteration | -0.01 ns after global routing, 6 endpoints | no violation after global routing |
 | dj_jobq | shipped | detailed routing | +0.02 ns after global routing | no violation after global routing |
 | dj_stats | shipped | detailed routing | +0.05 ns after global routing | no violation after global routing |
 | dj_sched | shipped | detailed routing | -0.02 ns after global routing, 1 endpoint | no violation after global routing |
 | dj_synd | shipped | global routing | +0.06 ns after clock tree | no violation after clock tree |
 | dj_out | shipped | global routing | -0.32 ns after clock tree, 53 endpoints | no violation after clock tree |
-| dj_mexch | 24 lanes | clock tree, stopped there | +0.05 ns | -0.02 ns, 10 endpoints |
-| dj_llrin | shipped | global placement, stopped there | not reached | not reached |
-| dj_enc | 16 lanes | placement, stopped there | not reached | not reached |
-| dj_codetab | shipped | global placement, stopped there | not reached | not reached |
+| dj_mexch | 24 lanes | clock tree | +0.05 ns | -0.02 ns, 10 endpoints |
+| dj_llrin | shipped | global placement | not reached | not reached |
+| dj_enc | 16 lanes | placement | not reached | not reached |
+| dj_codetab | shipped | global placement | not reached | not reached |
 
 In the first attempt dj_regs and dj_jobq reached the final report, routed with
 no router violation, and missed by 4 ps of setup and 0.146 ns of hold at
