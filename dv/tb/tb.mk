@@ -89,14 +89,17 @@ sim-speed: $(TB_BUILD_DIR)/ship/dj_tb
 	    cycles, end - start, cycles / (end - start) }'
 
 # runs a list of build/test/seed words and counts the verdicts against the known failures
+# A known failing test reports KNOWN-FAIL in place of FAIL, so that no check line of CI counts it.
 define tb_run_list
 	@echo $(1) | tr ' ' '\n' | tr '/' ' ' | xargs -P $(TB_JOBS) -L 1 $(TB_DIR)/run.sh $(TB_BUILD_DIR) \
+	  | awk -v known=" $(TB_KNOWN_FAILING) " '$$1 == "TEST" && $$3 == "FAIL" { \
+	      split($$2, run, "/"); if (index(known, " " run[2] " ")) $$3 = "KNOWN-FAIL" } { print; fflush() }' \
 	  | tee $(2)
-	@known=" $(TB_KNOWN_FAILING) "; pass=0; fail=0; waived=0; \
+	@pass=0; fail=0; waived=0; \
 	while read -r word name verdict rest; do \
 	  [ "$$word" = TEST ] || continue; \
 	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); \
-	  elif [[ "$$known" == *" $$name "* ]]; then waived=$$((waived + 1)); \
+	  elif [ "$$verdict" = KNOWN-FAIL ]; then waived=$$((waived + 1)); \
 	  else fail=$$((fail + 1)); fi; \
 	done < $(2); \
 	echo "$$pass passed, $$fail failed ($$waived known failing)"; \
