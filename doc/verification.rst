@@ -364,7 +364,8 @@ t_out_stall_full and t_reset_queued) also run on p2 with seed 2, and each of the
 on one of z64, m4 and m6 with seed 3, together with t_regs and t_clean on every
 test build. ``make test-matrix``, outside CI, runs every test on every build with
 seeds 1 to 3. A test in the known-failing list of the testbench makefile runs and
-is reported but does not fail CI. It stays in the list, with its reason, until
+is reported with the verdict KNOWN-FAIL in place of FAIL, so it does not fail CI,
+and the coverage runs leave it out. It stays in the list, with its reason, until
 it passes.
 
 Coverage
