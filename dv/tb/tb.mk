@@ -88,8 +88,8 @@ sim-speed: $(TB_BUILD_DIR)/ship/dj_tb
 	  printf "sim-speed ship/$(SPEED_TEST) seed $(SPEED_SEED): %d cycles in %.2f s, %.0f cycles/s\n", \
 	    cycles, end - start, cycles / (end - start) }'
 
-# runs a list of build/test/seed words and counts the verdicts against the known failures
-# A known failing test reports KNOWN-FAIL in place of FAIL, so that no check line of CI counts it.
+# Runs a list of build/test/seed words and counts the verdicts. A known failing test reports
+# KNOWN-FAIL in place of FAIL, so that no check line of CI counts it.
 define tb_run_list
 	@echo $(1) | tr ' ' '\n' | tr '/' ' ' | xargs -P $(TB_JOBS) -L 1 $(TB_DIR)/run.sh $(TB_BUILD_DIR) \
 	  | awk -v known=" $(TB_KNOWN_FAILING) " '$$1 == "TEST" && $$3 == "FAIL" { \
