@@ -51,11 +51,14 @@ lint-slang-%:
 	then echo "CHECK $@ PASS"; \
 	else printf 'CHECK %s FAIL\n%s\n' $@ "$$(head -40 $(BUILD_DIR)/$@.log)"; exit 1; fi
 
+# The runs are stopped with the recipe, because background jobs ignore SIGINT and would
+# otherwise outlive it and write into the folders of the next run.
 elab:
-	@for pair in $(foreach b,$(BUILDS),$(b):$(CFG_$(b))); do \
+	@pids=; trap 'kill $$pids 2> /dev/null; exit 1' INT TERM HUP; \
+	for pair in $(foreach b,$(BUILDS),$(b):$(CFG_$(b))); do \
 	  b=$${pair%%:*}; cfg=$${pair#*:}; \
 	  syn/elab.sh $(BUILD_DIR)/elab/$$b $$cfg > $(BUILD_DIR)/elab-$$b.log 2>&1 & \
-	  eval pid_$$b=$$!; \
+	  eval pid_$$b=$$!; pids="$$pids $$!"; \
 	done; \
 	fail=0; for b in $(BUILDS); do \
 	  if wait $$(eval echo \$$pid_$$b); then echo "CHECK elab-$$b PASS"; \

@@ -24,6 +24,11 @@ files+=(dv/lint/dj_build_top.sv)
 log=$build/elab.log
 report=$build/elab.rpt
 
+# Two runs in one folder would append to one report and both fail or pass on mixed counts.
+# Yosys inherits the lock, so a run whose script was killed holds the folder until it ends.
+exec 9> "$build/elab.lock"
+flock -n 9 || fail "another elab run is using $build"
+
 # read_slang drives an unassigned variable, or the unassigned bits of one, from an x buffer,
 # so those buffers are counted as undriven before any pass can fold them away. Latches are
 # counted and the checks run before opt_clean, so dead logic is checked as well.
@@ -44,21 +49,33 @@ tee -a $report select -count t:*
 tee -a $report check
 EOF
 
-rm -f "$report"
-yosys -q -l "$log" -s "$build/elab.ys" > /dev/null 2>&1
+# Yosys runs in the background so that a stop of this script also stops it. A background
+# job of a script ignores SIGINT and outlives the script otherwise.
+rm -f "$report" "$log"
+yosys -q -l "$log" -s "$build/elab.ys" > /dev/null 2>&1 &
+yosys_pid=$!
+trap 'kill "$yosys_pid" 2> /dev/null; fail "stopped"' INT TERM HUP
+wait "$yosys_pid"
 status=$?
+trap - INT TERM HUP
 [ -s "$report" ] || fail "yosys exit $status before the report, see $log"
 [ "$status" -eq 0 ] || fail "yosys exit $status, see $log"
 
 # report
-mapfile -t counts < <(grep -oP '^\d+(?= objects)' "$report")
-[ "${#counts[@]}" -eq 4 ] || fail "undriven, latch and cell counts not found in $report"
-undriven=${counts[0]}
-latches=${counts[1]}
-stray_latches=${counts[2]}
-cells=${counts[3]}
-problems=$(grep -oP '^Found and reported \K\d+(?= problems)' "$report")
-[ -n "$problems" ] || fail "check summary not found in $report"
+mapfile -t counts < <(grep -E 'objects\.$' "$report")
+[ "${#counts[@]}" -eq 4 ] || fail "${#counts[@]} count lines in $report, 4 expected"
+for line in "${counts[@]}"; do
+  [[ $line =~ ^[0-9]+\ objects\.$ ]] || fail "malformed count line '$line' in $report"
+done
+undriven=${counts[0]%% *}
+latches=${counts[1]%% *}
+stray_latches=${counts[2]%% *}
+cells=${counts[3]%% *}
+mapfile -t summary < <(grep -E '^Found and reported' "$report")
+[ "${#summary[@]}" -eq 1 ] || fail "${#summary[@]} check summaries in $report, 1 expected"
+[[ ${summary[0]} =~ ^Found\ and\ reported\ ([0-9]+)\ problems\.$ ]] \
+  || fail "malformed check summary '${summary[0]}' in $report"
+problems=${BASH_REMATCH[1]}
 
 echo "elab $cfg: $cells cells, $undriven undriven variables, $latches latches" \
   "($stray_latches outside dj_clkgate), $problems check problems"
