@@ -276,13 +276,18 @@ fill in the first attempt.
   107 min 26 s, close to its limit of 120 minutes, and no figure on an idle
   2-core machine exists.
 - In one run of `.ci/run` on a machine loaded with layout runs, every elab
-  check failed because its report held the count lines twice, in a single
-  Yosys run. The cause has not been found. Each of the five builds passes
-  `syn/elab.sh` on its own in the same environment (cells: ship 273,902, p2
-  146,475, z64 222,740, m4 273,842, m6 273,942). `make elab` used to
-  elaborate the shipped configuration under every build name, because its loop
-  read the build's configuration from an unset shell variable; it now passes
-  each build its own configuration.
+  check failed because its report held the count lines twice. The only way
+  found to produce this is two runs writing into one build folder, which a
+  stopped `make elab` allowed, because its runs outlived it. The check now
+  locks its folder, its runs stop with make, and a report that does not hold
+  exactly one set of counts fails the check. Whether this was the cause of
+  that run is not known. `make elab` passes twice in a row into the same
+  folders (cells: ship 272,133, p2 144,706, z64 221,241, m4 272,073, m6
+  272,173).
+- Verilator 5.052 reads `item.index` in the `with` clause of an array method
+  as the item's position even when the element has a field named `index`, and
+  its `min()` and `max()` compare signed values as unsigned. The testbench
+  uses neither form.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
