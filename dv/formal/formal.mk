@@ -1,4 +1,5 @@
-# SymbiYosys proofs of the queues, the order list and buffer ownership, at most four at once
+# SymbiYosys proofs of the queues, the order list, buffer ownership and the table write wait, at
+# most four at once
 
 .PHONY: formal
 

@@ -23,6 +23,8 @@ table=(
   "out dj_out.sby proof cover"
   "sched dj_sched.sby proof cover"
   "llrin dj_llrin.sby proof cover"
+  "tabwait dj_tabwait.sby proof cover"
+  "tabwait1 dj_tabwait.sby proof1 cover1"
 )
 
 selected=()
