@@ -4,7 +4,8 @@ TB_DIR := dv/tb
 TB_BUILD_DIR := $(BUILD_DIR)/tb
 TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $(TB_DIR)/dj_tb_activity.sv \
   $(TB_DIR)/dj_tb_hd_monitor.sv $(TB_DIR)/dj_tb_top.sv dv/formal/dj_fv_fifo.sv dv/formal/dj_fv_jobq.sv \
-  dv/formal/dj_fv_llrin.sv dv/formal/dj_fv_sched.sv dv/formal/dj_fv_out.sv dv/formal/dj_fv_bind.sv
+  dv/formal/dj_fv_llrin.sv dv/formal/dj_fv_sched.sv dv/formal/dj_fv_out.sv dv/formal/dj_fv_tabwait.sv \
+  dv/formal/dj_fv_bind.sv
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
