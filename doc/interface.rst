@@ -389,8 +389,9 @@ after the first four.
 A host write to the generator or dense-row region of any slot waits while the
 encoder reads those RAMs for a codeword. The encoder starts no new codeword
 while such a write waits, so the write is stored and its write response is
-valid at most ``Z + 12`` cycles after both its AW and W transfers have been
-offered, with ``Z`` of the codeword being encoded.
+valid at most ``max(Z + 2, 14)`` cycles after both its AW and W transfers have
+been accepted, with ``Z`` of the last codeword the encoder started up to that
+cycle.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as

@@ -413,7 +413,41 @@ generator read follows a start by one cycle and a dense-row read follows the
 move by one cycle. A read that is still in flight when ``enc_busy_i`` falls is not
 disturbed, because the RAM wrapper takes the macro output by the edge that
 accepts the write and holds it until the next read, and the dj_codetab port register takes
-it from there one cycle later. The wait is at most ``Z + 12`` cycles.
+it from there one cycle later.
+
+The wait is counted from the cycle in which the later of the AW and W transfers
+is accepted. The hold acts from the next cycle, so the last codeword to start
+may start in that cycle, and its ``Z`` generator reads end ``Z`` cycles later.
+The codeword before it, if still in the pipeline, fills the accumulators at most
+four cycles after that start. A codeword starts behind another only while the
+fix register is free, so that one moves at once and reads its dense rows, at
+most eight, in the following cycles. The last codeword cannot move before the
+fix register is free again, which takes the end of those reads, three cycles of
+read pipeline and the output's take of the parity, so ``enc_busy_i`` is low in
+between. The write is accepted in the first cycle with ``enc_busy_i`` low, and
+its response is valid one cycle later.
+
+This relies on two starts being at least ``Kb + 3`` cycles apart, the shortest
+intake of a codeword, so that with ``Kb`` of 2 or more the codeword two ahead of
+the last start has moved before that start. Every code of a build of four
+partitions has ``Kb`` of at least 2 (``Nb`` of at least 8, ``Mb`` of at most 6).
+A build of two partitions also accepts ``Kb = 1``. A codeword can then start in
+the cycle the codeword two ahead moves into the fix register, the one between
+waits in the accumulators for the output, and its move and dense rows can
+follow the rows of the last codeword.
+
+================================ ================ =======================
+Build                            Kb of its codes  Longest wait (cycles)
+================================ ================ =======================
+four partitions, as shipped      2 or more        ``max(Z + 2, 14)``
+two partitions                   1 or more        ``max(Z + 11, 14)``
+================================ ================ =======================
+
+SymbiYosys proves both figures on a build of 16 lanes for any input stream,
+output backpressure and table contents (``make formal``, proofs tabwait and
+tabwait1, under Formal proofs in the Darjeeling-LDPC verification plan). Its
+covers reach both terms of ``max(Z + 2, 14)``, and with ``Kb = 1`` a wait
+longer than that.
 
 Storage
 ~~~~~~~

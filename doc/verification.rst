@@ -994,8 +994,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves the ordering, ownership and progress properties of the
-queues, the order list and the buffer pools on small configurations of their
-units. Each unit has a property module (``dv/formal/dj_fv_<unit>.sv``) that is
+queues, the order list and the buffer pools, and the wait of a table write
+behind the encoder, on small configurations of their units. Each unit has a property module (``dv/formal/dj_fv_<unit>.sv``) that is
 bound into every instance of the unit by ``dv/formal/dj_fv_bind.sv``. The proof
 reads the module with ``FORMAL`` defined, where every property is an
 ``assert property`` of one expression (``!rst_ni || ...``) over the unit's
@@ -1036,6 +1036,10 @@ sched        dj_sched     an admission takes a hard-decision buffer no frame hol
                           are ready the slot that issued the last pass waits
 llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
                           in opening order with their job and buffer                 k-induction
+tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     64 s,
+tabwait1     dj_codetab,  ``max(Z + 2, 14)`` cycles after its AW and W transfers,    k-induction    53 s
+             dj_enc       or ``max(Z + 11, 14)`` with codes of one information       of 16 cycles
+                          column, ``Z`` of the last codeword started by then
 ============ ============ ========================================================== ============== ======
 
 The times are those of one ``make formal`` run on an 8-core machine that was
@@ -1043,7 +1047,11 @@ also running other jobs (load average about 17). The whole target took 4 minutes
 40 seconds, set by the dj_out proof, and the cover runs took 2 to 88 seconds
 each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
-proof passed in 243 s.
+proof passed in 243 s. The tabwait times are from ``dv/formal/run.sh`` runs of
+each of the two proofs alone on one core at a load average of about 35, where
+the cover runs took 94 s and 110 s. The tabwait property module spans three
+units, so the testbench top binds it into dj_ldpc, and its proof wrapper
+connects the three units as dj_ldpc does, without the decoder.
 
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
@@ -1051,8 +1059,10 @@ bound job with bank 1 and the slot's default full mode, a two-beat job leaving
 after a later job finished first, a reject job with a completion entry, a slot
 held back by its partner close to the iteration bound, both slots ready after a
 pass of slot 1, every LLR buffer held at once, a buffer allocated again after
-its free, and the full LLR buffer pool (three loaded buffers with their records
-queued and a reject frame being dropped behind them).
+its free, the full LLR buffer pool (three loaded buffers with their records
+queued and a reject frame being dropped behind them), and the longest table
+write wait behind dense rows and behind the rows of a long code, and a longer
+one with codes of one information column.
 
 The proofs use their own configurations, declared in the wrappers
 ``dv/formal/dj_fv_<unit>_top.sv``.
@@ -1066,6 +1076,9 @@ out       2 partitions of 16 lanes, up to 12 block columns, 2 hard-decision buff
 sched     2 partitions, 4 to 8 block columns, 2 hard-decision buffers, a fixed
           syndrome latency of 8 cycles after the last column of a pass
 llrin     2 partitions of 8 lanes, up to 8 block columns, 3 LLR buffers
+tabwait   2 partitions of 16 lanes, up to 8 block columns and 2 parity columns (3 in
+          tabwait1), generator and dense-row data, commit check and the dense rows
+          that differ free in every cycle
 ========= ============================================================================
 
 The property modules also assert invariants that tie the tracking registers to
@@ -1114,6 +1127,8 @@ frame_in_free_buffer  sched    dj_llrin hands over a frame in an LLR buffer that
                                frame holds
 job_head_stable       llrin    the submission queue head stays until it is taken
 free_only_handed      llrin    dj_sched frees only an LLR buffer it was handed
+par_take_offered      tabwait  dj_enc_out takes the parity only when it is offered
+par_free_after_take   tabwait  dj_enc_out frees the fix register only after taking its parity
 ===================== ======== ===============================================================
 
 ``make formal`` runs ``dv/formal/run.sh``, at most four SymbiYosys runs at once
@@ -1141,3 +1156,19 @@ reached at the same step), and the cover run passes. The previous proof, bounded
 at 24 cycles and without ``sched_slots_alternate``, passed on the same copy,
 because with the syndrome latency no iteration exceeds its bound when one slot
 always wins.
+
+The wait of a table write is checked the same way, with a fault that keeps
+``enc_busy_i`` high for one cycle after the last dense-row read::
+
+    cp -r rtl build/fault-rtl
+    sed -i 's/|| acc_move;/|| acc_move || dense_read_q;/' build/fault-rtl/dj_enc_core.sv
+    FORMAL_RTL=build/fault-rtl dv/formal/run.sh build/formal-fault tabwait
+
+The run prints ``CHECK formal-tabwait FAIL``. The induction step fails
+``tabwait_bound`` with a write answered after 15 cycles behind eight dense rows,
+and the 16-step base case passes, because such a wait is first complete at step
+25 after reset. A bounded run of the same copy over 30 steps (the proof task
+with ``mode bmc``) fails ``tabwait_bound`` at step 25. With ``g_valid_q`` in
+place of ``dense_read_q``, which holds ``enc_busy_i`` one cycle past the
+generator rows, the bounded run fails at step 20 with a 15-cycle wait behind a
+codeword of 12 rows.
