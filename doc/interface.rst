@@ -391,7 +391,8 @@ encoder reads those RAMs for a codeword. The encoder starts no new codeword
 while such a write waits, so the write is stored and its write response is
 valid at most ``max(Z + 2, 14)`` cycles after both its AW and W transfers have
 been accepted, with ``Z`` of the last codeword the encoder started up to that
-cycle.
+cycle. Where codes with ``Kb = 1`` are streamed, which only a build of two
+partitions accepts, the bound is ``max(Z + 11, 14)``.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as

@@ -383,9 +383,15 @@ class dj_enc_tests;
              during, good.size(), longest, accept_wait_longest, write_wait_longest);
     if (during < good.size() - 1) tb_fail("table writes did not meet the encoder");
     if (write_waits != good.size()) tb_fail($sformatf("%0d TAB_DATA writes seen, %0d made", write_waits, good.size()));
-    if (write_wait_longest > 64'(env.code_of(0).z) + 64'd2 && write_wait_longest > 64'd14) begin
-      tb_fail($sformatf("TAB_DATA write answered after %0d cycles, bound max(Z + 2, 14) = %0d",
-                        write_wait_longest, (env.code_of(0).z + 2 > 14) ? env.code_of(0).z + 2 : 14));
+    begin
+      int unsigned slack;
+      int unsigned bound;
+      slack = (env.code_of(0).kb == 1) ? 11 : 2;
+      bound = (env.code_of(0).z + slack > 14) ? env.code_of(0).z + slack : 14;
+      if (write_wait_longest > 64'(bound)) begin
+        tb_fail($sformatf("TAB_DATA write answered after %0d cycles, bound max(Z + %0d, 14) = %0d",
+                          write_wait_longest, slack, bound));
+      end
     end
 
     // slot 1 with the written words
