@@ -17,7 +17,9 @@ foreach corner {slow fast} {
       continue
     }
     set path [lindex $paths 0]
-    set slack [format "%.3f" [get_property $path slack]]
+    # four places, and the sign kept below a tenth of a picosecond, so a slack that only
+    # rounds to zero still fails
+    set slack [format "%.4f" [get_property $path slack]]
     set from [get_full_name [get_property $path startpoint]]
     set to [get_full_name [get_property $path endpoint]]
     puts $channel "$check $corner $slack [llength $paths] $from $to"

@@ -44,7 +44,7 @@ def read_corners(path, problems):
         check, corner, slack, count, start, end = match.groups()
         if (check, corner) in checks:
             problems.append(f"{check} at the {corner} corner reported twice")
-        checks[(check, corner)] = (float(slack), int(count), start, end)
+        checks[(check, corner)] = (float(slack), int(count), start, end, slack.startswith("-"))
     return checks
 
 
@@ -111,14 +111,17 @@ def main():
     for key in REQUIRED:
         if key not in checks:
             continue
-        slack, count, start, end = checks[key]
+        slack, count, start, end, negative = checks[key]
         if count == 0:
             problems.append(f"no {key[0]} check timed at the {key[1]} corner")
-        elif slack < 0:
-            problems.append(f"{key[0]} {slack:+.3f} ns at the {key[1]} corner, {start} to {end}")
+        elif negative:
+            problems.append(f"{key[0]} {slack:+.4f} ns at the {key[1]} corner, {start} to {end}")
 
     def slack_of(key):
-        return f"{checks[key][0]:+.3f} ns" if key in checks else "missing"
+        if key not in checks:
+            return "missing"
+        slack, negative = checks[key][0], checks[key][4]
+        return f"{'-' if negative else '+'}{abs(slack):.4f} ns"
 
     def shown(value):
         return "missing" if value is None else str(value)
