@@ -630,5 +630,3 @@ class dj_enc_tests;
     expect_enc_errors(0, 0, 0, "idle encoder");
   endtask
 endclass
-
-`include "dj_tb_tab_tests.svh"

@@ -1275,6 +1275,7 @@ package dj_tb_pkg;
   `include "dj_tb_env.svh"
   `include "dj_tb_enc.svh"
   `include "dj_tb_enc_tests.svh"
+  `include "dj_tb_tab_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

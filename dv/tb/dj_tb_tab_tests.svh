@@ -45,6 +45,18 @@ class dj_tab_tests;
   longint unsigned race_gap_max;
   longint unsigned first_bind_max;
 
+  // tab_commit_bind, one entry per commit
+  typedef struct {
+    bit decoder;
+    int delay;
+    int taken;
+    int response;
+    bit bound_new;
+  } bind_trial_t;
+  bind_trial_t bind_trials[$];
+  dj_reg_write bind_spoil[$];
+  longint unsigned bind_cycle;
+
   bit feeding;
   bit feeder_running;
   bit traffic_on;
@@ -70,9 +82,8 @@ class dj_tab_tests;
 
   // Writes are offered back to back: the next AW and W go up in the cycle after the previous pair
   // was taken and B is always ready, so the spacing is set by the block alone. A word can be sent
-  // to the encoder input right after a chosen write is answered, or right after it is taken.
-  task automatic burst(dj_reg_write writes[$], dj_enc_word after_word = null, int after_index = -1,
-                       bit on_accept = 0);
+  // to the encoder input right after a chosen write is answered.
+  task automatic burst(dj_reg_write writes[$], dj_enc_word after_word = null, int after_index = -1);
     int issued;
     int answered;
     int waited;
@@ -134,9 +145,7 @@ class dj_tab_tests;
       @(posedge vif.clk);
       #1;
       waited++;
-      if (after_word != null && (on_accept ? taken && issued == after_index : answered_now)) begin
-        enc.send(after_word);
-      end
+      if (after_word != null && answered_now) enc.send(after_word);
       if (taken) begin
         accept_cycles.push_back(vif.cycle);
         offering = 0;
@@ -486,8 +495,7 @@ class dj_tab_tests;
     word.kind = $sformatf("codeword with dense row %0d", f);
   endfunction
 
-  task automatic enc_race(int slot, tab_word_t race, dj_tab_code code, string what,
-                          bit on_accept = 0);
+  task automatic enc_race(int slot, tab_word_t race, dj_tab_code code, string what);
     dj_reg_write writes[$];
     dj_enc_word first;
     int commit_index;
@@ -498,7 +506,7 @@ class dj_tab_tests;
     first = enc.make_word(slot, 0, 0);
     first.kind = "first codeword after the commit";
     if (race.region == 32'(TAB_DENSE)) force_dense_row(first, code, int'(race.index) / 32);
-    burst(writes, first, commit_index, on_accept);
+    burst(writes, first, commit_index);
     note_race(commit_index, what);
     for (int cycle = 0; !first.bound; cycle++) begin
       if (cycle > 20000) tb_fail("first codeword after the commit not taken");
@@ -639,53 +647,6 @@ class dj_tab_tests;
     if (streamed_with_codeword * 10 < streamed_writes * 9) begin
       tb_fail("fewer than 9 in 10 table writes while streaming met a codeword in flight");
     end
-    env.read_err(errors);
-    if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
-  endtask
-
-  // A start beat offered from the cycle a commit is taken must bind the committed bank, because the
-  // commit takes effect in the cycle of the write.
-  task automatic t_bind();
-    dj_tab_code codes[2];
-    tab_word_t words[$];
-    tab_word_t race;
-    dj_reg_write writes[$];
-    int next_region;
-    int next_index;
-    logic [31:0] errors;
-    enc.start();
-    codes[0] = image_of(env.smallest_case(), "");
-    codes[1] = image_of(env.case_short, "n_short=37 q=1");
-    env.load_code(0, codes[0].case_name, codes[0].overrides);
-    race = pick_word(codes[1], int'(TAB_GEN), 0);
-    select(codes[1], '{0, 1, 2, 3}, race, words);
-    words.push_back(spoiled(codes[1], race));
-    next_region = -1;
-    next_index = -1;
-    add_words(writes, 0, words, next_region, next_index);
-    burst(writes);
-    enc.monitor.mode = ENC_SINK_RANDOM;
-    enc.monitor.ready_percent = 90;
-    for (int round = 0; round < 4; round++) begin
-      dj_tab_code target;
-      target = codes[(round + 1) % 2];
-      start_feed(0);
-      wait_enc_shadow_free();
-      if (round > 0) begin
-        race = pick_word(target, int'(TAB_GEN), 0);
-        writes.delete();
-        next_region = -1;
-        next_index = -1;
-        add_words(writes, 0, '{spoiled(target, race)}, next_region, next_index);
-        burst(writes);
-      end
-      set_shadow(0, target);
-      enc_race(0, race, target, "generator", 1);
-      enc.wait_outputs(bound_at_commit + 1);
-      for (int n = 0; n < 2; n++) void'(enc.send_new(0, 0));
-    end
-    enc.wait_done(100000, "end of test");
-    $display("TAB races %0d, first codeword at most %0d cycles after the commit", races, first_bind_max);
     env.read_err(errors);
     if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
   endtask
@@ -851,5 +812,323 @@ class dj_tab_tests;
       env.read_err(errors);
       if (errors != 0) tb_fail($sformatf("ERR_STATUS 0x%03x after the test", errors));
     end
+  endtask
+
+  // The commit is applied to the model and the testbench view at the falling edge of its first
+  // BVALID cycle, so that a start beat or push transferred at the following rising edge binds
+  // after it. The start word or the push goes up delay cycles after the commit's AW and W.
+  task automatic bind_burst(int slot, dj_reg_write writes[$], int commit_index, int delay,
+                            dj_enc_word word, dj_job job, output longint unsigned commit_cycle,
+                            output longint unsigned response_cycle, output dj_frame fresh);
+    int issued;
+    int answered;
+    int waited;
+    int since;
+    bit offering;
+    bit aw_done;
+    bit w_done;
+    bit taken;
+    bit responded;
+    bit word_offered;
+    dj_axil_resp_e resp;
+    host.lock.get(1);
+    host.busy = 1;
+    issued = 0;
+    answered = 0;
+    waited = 0;
+    since = -1;
+    offering = 0;
+    aw_done = 0;
+    w_done = 0;
+    word_offered = 0;
+    commit_cycle = 0;
+    response_cycle = 0;
+    fresh = null;
+    vif.axil_req.aw.prot = 3'b000;
+    vif.axil_req.w.strb = 4'hf;
+    vif.axil_req.b_ready = 1;
+    while (answered < writes.size()) begin
+      if (!offering && issued < writes.size() && (issued <= commit_index || since >= delay)) begin
+        offering = 1;
+        aw_done = 0;
+        w_done = 0;
+        vif.axil_req.aw.addr = writes[issued].addr;
+        vif.axil_req.w.data = writes[issued].data;
+        if (issued == commit_index) since = 0;
+      end
+      if (word != null && !word_offered && since == delay) begin
+        enc.send(word);
+        word_offered = 1;
+      end
+      vif.axil_req.aw_valid = offering && !aw_done;
+      vif.axil_req.w_valid = offering && !w_done;
+      @(negedge vif.clk);
+      responded = 0;
+      if (vif.axil_rsp.r_valid) tb_fail("AXI R valid with no read outstanding");
+
+      // the response first, then a push taken in the same cycle
+      if (vif.axil_rsp.b_valid) begin
+        if (answered >= issued) begin
+          tb_fail($sformatf("AXI B valid at cycle %0d with %0d writes taken and %0d answered",
+                            vif.cycle, issued, answered));
+        end
+        resp = vif.axil_rsp.b_resp;
+        if (resp != writes[answered].wanted) begin
+          tb_fail($sformatf("write 0x%08x to 0x%03x (%s): %s, expected %s", writes[answered].data,
+                            writes[answered].addr, writes[answered].what, resp.name(),
+                            writes[answered].wanted.name()));
+        end
+        if (answered == commit_index) begin
+          responded = 1;
+          if (env.model.commit(slot)) tb_fail($sformatf("model refused the commit of slot %0d", slot));
+          committed(slot);
+          if (job != null) begin
+            fresh = env.encoded_frame(slot, 0.0, 1);
+            fresh.kind = "noiseless codeword on the committed bank";
+          end
+        end
+        answered++;
+      end
+      if (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready) aw_done = 1;
+      if (vif.axil_req.w_valid && vif.axil_rsp.w_ready) w_done = 1;
+      taken = offering && aw_done && w_done;
+      if (taken && job != null && issued == commit_index + 1) begin
+        job.reject = env.model.push(job.desc);
+        job.code = env.code_of(slot);
+      end
+
+      @(posedge vif.clk);
+      #1;
+      waited++;
+      if (since >= 0) since++;
+      if (responded) response_cycle = vif.cycle;
+      if (taken) begin
+        if (issued == commit_index) commit_cycle = vif.cycle;
+        if (issued == commit_index + 1) bind_cycle = vif.cycle;
+        offering = 0;
+        issued++;
+        waited = 0;
+      end
+      if (waited > 2000) begin
+        tb_fail($sformatf("write %0d of a burst (%s) not taken or answered after 2000 cycles",
+                          answered, writes[answered].what));
+      end
+    end
+    host.idle_outputs();
+    host.accesses += writes.size();
+    host.busy = 0;
+    host.last_busy_cycle = vif.cycle;
+    host.lock.put(1);
+    if (word != null && !word_offered) begin
+      env.wait_cycles(delay - since);
+      enc.send(word);
+    end
+  endtask
+
+  // the race word spoiled in the shadow, then written again ahead of the commit
+  function void bind_writes(ref dj_reg_write writes[$], input dj_tab_code target, input int region);
+    tab_word_t race;
+    int next_region;
+    int next_index;
+    race = pick_word(target, region);
+    next_region = -1;
+    next_index = -1;
+    writes.delete();
+    add_words(writes, 0, '{spoiled(target, race)}, next_region, next_index);
+    bind_spoil = writes;
+    writes.delete();
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, 0, '{race}, next_region, next_index);
+    writes.push_back(reg_write(REG_TAB_COMMIT, 0, "TAB_COMMIT slot 0"));
+  endfunction
+
+  // the loader keeps its own record of a code, so codes are told apart by name
+  function dj_tab_code shadow_code(dj_tab_code codes[2]);
+    return (env.code_of(0).describe() == codes[0].describe()) ? codes[1] : codes[0];
+  endfunction
+
+  function string offset(int cycles);
+    return (cycles < 0) ? $sformatf("c-%0d", -cycles) : $sformatf("c+%0d", cycles);
+  endfunction
+
+  function void bind_record(bit decoder, int delay, longint unsigned commit_cycle,
+                            longint unsigned response_cycle, longint unsigned transfer_cycle,
+                            dj_code_info old_code, dj_tab_code target, dj_code_info seen,
+                            string what);
+    bind_trial_t trial;
+    dj_code_info wanted;
+    string bank;
+    trial.decoder = decoder;
+    trial.delay = delay;
+    trial.taken = int'(longint'(transfer_cycle) - longint'(commit_cycle));
+    trial.response = int'(longint'(response_cycle) - longint'(commit_cycle));
+    wanted = (transfer_cycle >= response_cycle) ? target.info : old_code;
+    trial.bound_new = wanted == target.info;
+    bind_trials.push_back(trial);
+    bank = trial.bound_new ? "committed" : "old";
+    $display("TAB bind %s offered %0d cycles after the commit: commit taken at cycle c = %0d, BVALID at %s, transferred at %s, expected on the %s bank",
+             what, delay, commit_cycle, offset(trial.response), offset(trial.taken), bank);
+    if (seen != wanted) begin
+      tb_fail($sformatf("testbench bound the %s at %s to %s, the rule gives %s", what,
+                        offset(trial.taken), seen.describe(), wanted.describe()));
+    end
+  endfunction
+
+  task automatic enc_bind(dj_tab_code codes[2], int delay);
+    dj_reg_write writes[$];
+    dj_tab_code target;
+    dj_code_info old_code;
+    dj_enc_word word;
+    dj_frame fresh;
+    longint unsigned commit_cycle;
+    longint unsigned response_cycle;
+    enc.wait_done(100000, "encoder idle before a commit");
+    env.wait_cycles(2);
+    old_code = env.code_of(0);
+    target = shadow_code(codes);
+    bind_writes(writes, target, int'(TAB_GEN));
+    burst(bind_spoil);
+    set_shadow(0, target);
+    word = enc.make_word(0);
+    bind_burst(0, writes, writes.size() - 1, delay, word, null, commit_cycle, response_cycle, fresh);
+    for (int cycle = 0; !word.bound; cycle++) begin
+      if (word.dropped) tb_fail({word.name(), ": dropped"});
+      if (cycle > 20000) tb_fail("start beat after the commit not taken");
+      env.wait_cycles(1);
+    end
+    word.kind = $sformatf("start beat at %s, BVALID at %s",
+                          offset(int'(longint'(word.first_cycle) - longint'(commit_cycle))),
+                          offset(int'(longint'(response_cycle) - longint'(commit_cycle))));
+    bind_record(0, delay, commit_cycle, response_cycle, word.first_cycle, old_code, target, word.code,
+                "start beat");
+    enc.wait_done(100000, "codeword after a commit");
+  endtask
+
+  task automatic dec_bind(dj_tab_code codes[2], int delay);
+    dj_reg_write writes[$];
+    dj_tab_code target;
+    dj_code_info old_code;
+    dj_job job;
+    dj_frame stale;
+    dj_frame fresh;
+    longint unsigned commit_cycle;
+    longint unsigned response_cycle;
+    env.wait_done(200000, "jobs out before a commit");
+    env.wait_cycles(2);
+    old_code = env.code_of(0);
+    target = shadow_code(codes);
+    bind_writes(writes, target, int'(TAB_SHIFT));
+    burst(bind_spoil);
+    set_shadow(0, target);
+    stale = env.encoded_frame(0, 0.0, 1);
+    stale.kind = "noiseless codeword on the old bank";
+    job = new();
+    job.desc = env.desc(0, 8, int'(urange(0, 2)), 1);
+    job.slot = 0;
+    job.limit = 8;
+    writes.push_back(reg_write(REG_SQ_PUSH, job.desc, "SQ_PUSH"));
+    bind_burst(0, writes, writes.size() - 2, delay, null, job, commit_cycle, response_cycle, fresh);
+    if (job.reject) tb_fail("model rejects the job pushed around the commit");
+    env.sb.job_pushed(job);
+    env.send((job.code == target.info) ? fresh : stale);
+    bind_record(1, delay, commit_cycle, response_cycle, bind_cycle, old_code, target, job.code,
+                "push");
+    env.wait_done(200000, "job after a commit");
+  endtask
+
+  // Every offset from the commit's acceptance to two cycles after its response must be reached by
+  // a start beat. A push shares the write channel with the commit and is offered in the first
+  // cycle after the commit is taken, so its offsets start where the block first takes it.
+  function void bind_coverage(bit decoder);
+    int responses[$];
+    int first;
+    string what;
+    what = decoder ? "push" : "start beat";
+    first = decoder ? 1000 : 0;
+    foreach (bind_trials[n]) begin
+      if (bind_trials[n].decoder != decoder) continue;
+      if (bind_trials[n].response < 1) tb_fail($sformatf("commit answered at %s", offset(bind_trials[n].response)));
+      if (decoder && bind_trials[n].taken < first) first = bind_trials[n].taken;
+      responses.push_back(bind_trials[n].response);
+    end
+    if (responses.size() == 0) tb_fail({"no commit with a ", what, " in the bind test"});
+    if (decoder && first < 1) tb_fail($sformatf("push taken at %s, with the commit", offset(first)));
+    responses = responses.unique();
+    foreach (responses[r]) begin
+      int missing[$];
+      int earlier;
+      int later;
+      earlier = 0;
+      later = 0;
+      if (first > responses[r] + 2) begin
+        tb_fail($sformatf("first push taken at %s, after the last offset checked", offset(first)));
+      end
+      for (int cycle = first; cycle <= responses[r] + 2; cycle++) begin
+        bit hit;
+        hit = 0;
+        foreach (bind_trials[n]) begin
+          if (bind_trials[n].decoder == decoder && bind_trials[n].response == responses[r]
+              && bind_trials[n].taken == cycle) begin
+            hit = 1;
+          end
+        end
+        if (!hit) missing.push_back(cycle);
+        else if (cycle < responses[r]) earlier++;
+        else later++;
+      end
+      $display("TAB bind %s: BVALID at %s, earliest at %s, %0d offsets before BVALID and %0d from it reached, %0d missed",
+               what, offset(responses[r]), offset(first), earlier, later, missing.size());
+      foreach (missing[m]) begin
+        tb_fail($sformatf("no %s transferred at %s with the commit answered at %s", what,
+                          offset(missing[m]), offset(responses[r])));
+      end
+    end
+  endfunction
+
+  // a start beat, then a push, at each offset around a commit's write response
+  task automatic t_bind();
+    dj_tab_code codes[2];
+    tab_word_t words[$];
+    tab_word_t none;
+    dj_reg_write writes[$];
+    int next_region;
+    int next_index;
+    logic [31:0] errors;
+    logic [31:0] wanted;
+    enc.start();
+    codes[0] = image_of(env.smallest_case(), "");
+    codes[1] = image_of(env.case_short, "n_short=37 q=1");
+    $display("TAB binding across commits of %s and %s", codes[0].describe(), codes[1].describe());
+    env.load_code(0, codes[0].case_name, codes[0].overrides);
+    none.region = 7;
+    none.index = 0;
+    none.data = 0;
+    select(codes[1], '{0, 1, 2, 3}, none, words);
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, 0, words, next_region, next_index);
+    burst(writes);
+    set_shadow(0, codes[1]);
+
+    enc.monitor.mode = ENC_SINK_RANDOM;
+    enc.monitor.ready_percent = 90;
+    for (int delay = 0; delay <= 7; delay++) begin
+      for (int n = 0; n < 2; n++) enc_bind(codes, delay);
+    end
+    for (int delay = 0; delay <= 7; delay++) begin
+      for (int n = 0; n < 2; n++) dec_bind(codes, delay);
+    end
+    enc.wait_done(100000, "end of test");
+    env.wait_done();
+    env.check_idle();
+    bind_coverage(0);
+    bind_coverage(1);
+
+    // a start beat on the other code than the word was sized for has the wrong length
+    wanted = (enc.sb.wrong_lengths != 0) ? 32'(1) << ERR_ENC_LEN : 0;
+    env.read_err(errors);
+    if (errors != wanted) tb_fail($sformatf("ERR_STATUS 0x%03x after the test, expected 0x%03x", errors,
+                                            wanted));
   endtask
 endclass
