@@ -251,8 +251,9 @@ leaves the register unchanged. The interrupt is
 ``irq_o = |(IRQ_STATUS & IRQ_EN)``, a level that falls when its sources are
 cleared. Statistics counters are 32 bits wide and saturate at their maximum.
 
-Writes take effect in the order their AW and W transfers are accepted. The
-write response of a write comes after its effect is visible to a following read.
+Writes take effect in the order their AW and W transfers are accepted, except
+that a commit takes effect at its write response, see `Banks, commit and busy`_.
+A read that follows the write response of a write sees its effect.
 
 Descriptors and jobs
 --------------------
@@ -478,10 +479,17 @@ or any encoder frame bound to it has not been fully emitted. A reject job binds
 no bank.
 
 A commit of a slot whose shadow passes validation makes the shadow the active
-bank and the old active bank the shadow, in the cycle of the write. Jobs and
-encoder frames already bound keep their bank. A commit that fails validation is
-answered with SLVERR, sets ERR_STATUS bit 5 and keeps the active bank. A commit
-is accepted while jobs are bound to either bank. A second commit before the old
+bank and the old active bank the shadow. Software learns that a commit is done
+from its write response, so the commit takes effect in the cycle in which that
+response is first valid (BVALID first high for the commit's write). A codeword
+whose start beat is transferred in that cycle or later binds the new active
+bank, and so does a job whose push is accepted in that cycle or later. A push
+counts as accepted in the cycle of the later of its AW and W transfers. A start
+beat transferred or a push accepted in an earlier cycle binds the old active
+bank, also when it comes after the commit's AW and W transfers. Jobs and encoder
+frames already bound keep their bank. A commit that fails validation is answered
+with SLVERR, sets ERR_STATUS bit 5 and keeps the active bank. A commit is
+accepted while jobs are bound to either bank. A second commit before the old
 bank drains makes the old bank active again, with its unchanged contents, since
 a busy bank refuses writes.
 
