@@ -48,7 +48,7 @@ TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
 TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS),$(foreach s,1 2 3,$(b)/$(t)/$(s))))
 
 # run and reported, but not failing CI, each with its reason in the README's known issues
-TB_KNOWN_FAILING := tab_commit_bind
+TB_KNOWN_FAILING :=
 
 .PHONY: tb-build test-top test-matrix tb-build-all lint-tb-build sim-speed
 
