@@ -142,6 +142,18 @@ issues does not pass yet.
      - TUSER marks the first beat of a frame. Intake opens a frame only on such
        a beat and drops stray beats, setting an error bit.
      - ``reset_traffic``
+   * - V1
+     - A codeword start beat or a job push is transferred in the cycles after a
+       commit's AW and W are accepted but before its write response. The
+       specification made the commit take effect in the cycle of the write,
+       while the block binds the new bank only from its response, and software
+       cannot know that a commit is done before that response.
+     - minor
+     - The specification binds from the write response. A start beat or push
+       transferred in the cycle in which the commit's BVALID is first high, or
+       later, binds the new bank, and one transferred earlier the old bank.
+       The RTL is unchanged.
+     - ``tab_commit_bind``
 
 Approximate second minimum (planned)
 ------------------------------------

@@ -328,9 +328,16 @@ t_tab_traffic_dec    shifts and parameters of another code written in random ord
                      and noisy frames, then six commits alternating the two codes, with
                      spoiled shifts or a spoiled parameter written again. Each last
                      word, its commit and the next push go at the shortest spacing
-t_tab_commit_bind    the last generator word, its commit and an encoder start beat       banks
-                     offered from the cycle the commit is taken, four times alternating
-                     two codes, each first codeword against the model
+t_tab_commit_bind    commits of one slot alternating two codes, each behind a spoiled    banks
+                     generator or shift word written again, sixteen with an encoder
+                     start beat and sixteen with a push, offered 0 to 7 cycles after the
+                     commit's AW and W. The cycle in which BVALID is first high is taken
+                     from the port, the model takes the commit in that cycle, and each
+                     codeword and job is checked against it. Every start beat offset
+                     from the commit's acceptance to two cycles after its response must
+                     be reached. The block takes no push before the commit's response
+                     has been transferred, so pushes are checked only from the cycle
+                     after it
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the
