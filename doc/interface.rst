@@ -251,9 +251,12 @@ leaves the register unchanged. The interrupt is
 ``irq_o = |(IRQ_STATUS & IRQ_EN)``, a level that falls when its sources are
 cleared. Statistics counters are 32 bits wide and saturate at their maximum.
 
-Writes take effect in the order their AW and W transfers are accepted, except
-that a commit takes effect at its write response, see `Banks, commit and busy`_.
-A read that follows the write response of a write sees its effect.
+The port takes one write at a time. The AW and W transfers of a write are
+accepted no earlier than the cycle after the write response of the previous
+write has been transferred. Writes take effect in the order their AW and W
+transfers are accepted, except that a commit takes effect at its write
+response, see `Banks, commit and busy`_. A read that follows the write response
+of a write sees its effect.
 
 Descriptors and jobs
 --------------------

@@ -241,20 +241,6 @@ fill in the first attempt.
 
 ## Known issues
 
-- Test `tab_commit_bind` fails and is run in CI as known failing. The
-  interface specification says a commit makes the shadow bank active in the
-  cycle of the write, and a codeword binds the active bank when its first
-  beat is transferred. In the RTL the commit reaches the encoder's binding
-  later: with the commit write taken in cycle c, a start beat transferred in
-  cycle c+1 or c+2 binds the old bank and one in c+3 the new bank (2,048-bit
-  code with 37 shortened bits against code s8, seeds 1 to 3, shipped and z64
-  builds). The codeword is then encoded with the old code (its length), and the
-  old bank stays busy until it leaves, so a write to the new shadow gets
-  SLVERR. Either the specification names the cycle from which a commit binds
-  (after its write response) or the RTL binds from cycle c+1. Tests
-  `tab_traffic_enc` and `tab_traffic_dec`, which offer the next codeword or
-  job only after the commit's response, pass. The coverage runs leave the
-  failing test out, because it stops before its end.
 - `make pnr` does not pass, and no unit has finished a run with the present
   configuration (layout table above). The second attempt of every unit was
   cut short by the machine's time, not by a failure, so every unit still
