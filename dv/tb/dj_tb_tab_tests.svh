@@ -297,8 +297,8 @@ class dj_tab_tests;
     return 0;
   endfunction
 
-  // Words of the given regions in image order, one word left out. This is a loop, because
-  // Verilator 5.052 reads word.index in a with clause as the position in the queue, not the field.
+  // Words of the given regions in image order, one word left out. This is a loop, because a
+  // with clause under Verilator 5.052 reads word.index as the position in the queue, not the field.
   function void select(dj_tab_code code, int regions[$], tab_word_t skip, ref tab_word_t words[$]);
     words.delete();
     foreach (code.words[w]) begin

@@ -81,7 +81,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
 | `make test-ram` | every RAM wrapper shape of the shipped build with the SRAM macro branch selected, on the kit's own SRAM models, against a reference memory; fails if the shipped build uses a shape the test lacks |
-| `make formal` | six SymbiYosys proofs of the queues, the order list, the buffer pools and slot alternation, at most four at once |
+| `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, at most four at once |
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
 | `make mutants-equiv` | the eqy equivalence proof of M02 (outside CI, about 10 minutes with one job) |
