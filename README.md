@@ -208,56 +208,55 @@ shipped size. The wiring between units is timed only by `make synth`. Every
 port budget now counts from a virtual clock at the unit's own insertion delay,
 and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-No unit has yet passed. The second attempt ran every unit with the hold split
-at the clock edge and the reset exceptions dropped before clock tree synthesis
-(microarchitecture, section Layout), dj_codetab on the registered code-table
-writes and dj_out filled to 30%. Eleven runs shared the machine with CI,
-synthesis and the gate-level checks, so in about three and a half hours they
-reached only the stages below, where each was stopped to free the machine. After clock tree synthesis no shipped-size unit
-without macros has a hold violation, where the first attempt had up to
--0.268 ns on outputs driven from flops. The table gives the worst slacks at the
-stage named; figures after clock tree synthesis or global routing use
-estimated wiring, not a routed layout, and routing, router violations and
-signed-off slacks are open for every unit.
+No unit has yet passed. The latest attempt ran every unit from the present RTL
+and flow (hold split at the clock edge, reset exceptions dropped before clock
+tree synthesis, dj_codetab on the registered code-table writes, dj_out filled
+to 30 %), eleven runs at once beside CI and test builds. dj_regs finished. The
+six larger units were stopped in global routing after about three hours, and
+dj_jobq, dj_sched, dj_stats and dj_synd were still in detailed routing when
+this table was written. Figures after clock tree synthesis use estimated
+wiring, not a routed layout. Setup is the worst slack at the slow corner after
+the flow's repair at that stage, hold the worst at the fast corner after hold
+repair.
 
-| Unit | Size | Stage reached, second attempt | Setup, slow | Hold, fast |
+| Unit | Size | Stage reached | Setup, slow | Hold, fast |
 | --- | --- | --- | --- | --- |
-| dj_part | 10 lanes | clock tree | +0.06 ns | -0.17 ns, 8 endpoints (`flip_last_o` among them) |
-| dj_regs | shipped | detailed routing, 2 violations left at the 16th iteration | -0.01 ns after global routing, 6 endpoints | no violation after global routing |
-| dj_jobq | shipped | detailed routing | +0.02 ns after global routing | no violation after global routing |
-| dj_stats | shipped | detailed routing | +0.05 ns after global routing | no violation after global routing |
-| dj_sched | shipped | detailed routing | -0.02 ns after global routing, 1 endpoint | no violation after global routing |
-| dj_synd | shipped | global routing | +0.06 ns after clock tree | no violation after clock tree |
-| dj_out | shipped | global routing | -0.32 ns after clock tree, 53 endpoints | no violation after clock tree |
-| dj_mexch | 24 lanes | clock tree | +0.05 ns | -0.02 ns, 10 endpoints |
-| dj_llrin | shipped | global placement | not reached | not reached |
-| dj_enc | 16 lanes | placement | not reached | not reached |
-| dj_codetab | shipped | global placement | not reached | not reached |
+| dj_regs | shipped | finished: 752 cells, routed, no router violation, FAIL | -0.0002 ns from `axil_req_i[8]` to `stats_addr_o[3]` | +0.109 ns (recovery +4.139 ns, removal +0.216 ns) |
+| dj_jobq | shipped | detailed routing | -0.03 ns after clock tree | no violation after clock tree |
+| dj_sched | shipped | detailed routing, 2 violations left | +0.02 ns after clock tree | no violation after clock tree |
+| dj_stats | shipped | detailed routing | +0.05 ns after clock tree | no violation after clock tree |
+| dj_synd | shipped | detailed routing | +0.06 ns after clock tree | no violation after clock tree |
+| dj_part | 10 lanes | global routing, stopped | +0.06 ns after clock tree | -0.168 ns at `flip_last_o` |
+| dj_mexch | 24 lanes | global routing, stopped | +0.05 ns after clock tree | -0.019 ns at `owner_o[357]` |
+| dj_out | shipped | global routing, stopped | -0.32 ns at `release_o` | no violation after clock tree |
+| dj_enc | 16 lanes | global routing, stopped | -1.23 ns at `stray_err_o` | no violation after clock tree |
+| dj_llrin | shipped | global routing, stopped | -0.37 ns at `llr_rd_data_o[407]` | -0.052 ns at `llr_rd_data_o[1195]` |
+| dj_codetab | shipped | global routing, stopped | -2.34 ns at the commit check register `commit_ok_q` | -0.208 ns at `dense_rd_data_o[326]` |
 
-In the first attempt dj_regs and dj_jobq reached the final report, routed with
-no router violation, and missed by 4 ps of setup and 0.146 ns of hold at
-outputs driven from flops. dj_out failed global routing with congestion at 40%
-fill in the first attempt.
+dj_regs misses by 0.2 ps on a path that crosses the unit without a flop: the
+AXI4-Lite read address goes through two port buffers to the statistics read
+address, and the input and output budgets leave 0.25 ns for the crossing. In
+the first attempt it missed by 4 ps of setup and 0.146 ns of hold at outputs
+driven from flops, so it has now missed twice. dj_out failed global routing
+with congestion at 40 % fill in the first attempt.
 
 ## Known issues
 
-- `make pnr` does not pass, and no unit has finished a run with the present
-  configuration (layout table above). The second attempt of every unit was
-  cut short by the machine's time, not by a failure, so every unit still
-  needs a full run on a machine free of other work. The flow faults of the first attempt are fixed: the hold
-  edge is at the clock (the 0.1 ns edge with the 0.2 ns repair margin put
-  about 0.68 ns of delay cells on outputs driven from flops), and the reset
-  exceptions are dropped before clock tree synthesis (placement repair had
-  built `rst_ni` as a chain of 16 buffers in dj_sched). The dj_codetab path
-  from `tab_req_i` to the macro write enable (about 9.4 ns in the first
-  attempt) is removed by the registered code-table writes, but its clock tree
-  reached the macros at 2.2 ns and the flops at up to 3.7 ns in the first
-  attempt, and that skew has not been addressed. dj_out misses setup by
-  0.32 ns after clock tree synthesis. dj_part and dj_mexch still have hold
-  violations after clock tree synthesis (-0.17 and -0.02 ns). In the first
-  attempt's dj_part the latest clock pins were reached 0.53 ns after the
-  flops of the ungated register tree at the fast corner, so outputs from those
-  flops need hold delay against the unit's latency figure.
+- `make pnr` does not pass (layout table above). dj_regs misses setup by
+  0.2 ps at a port-to-port crossing after two finished attempts. The other
+  units have no finished run with the present configuration, because the
+  runs shared one machine with CI and builds and were stopped for time. The
+  misses seen so far are at output ports (dj_out, dj_enc, dj_llrin) and at the
+  dj_codetab commit check, whose setup after clock tree synthesis is -2.34 ns.
+  Its clock tree reached the macros at 2.2 ns and the flops at up to 3.7 ns in
+  the first attempt, and that skew has not been addressed. In dj_codetab
+  recovery at the reset pins of the `code_o` flops was -10.5 ns when the
+  repair after clock tree synthesis began, and that repair brought the worst
+  path down to the commit check. dj_part and
+  dj_mexch keep hold violations after clock tree repair (-0.168 and
+  -0.019 ns) on outputs of flops clocked by the ungated register tree, which
+  the gated-clock trees trail by up to 0.53 ns at the fast corner, so those
+  outputs need hold delay against the unit's latency figure.
 - The CI wall times were taken on a loaded machine. On 2 cores the run took
   107 min 26 s, close to its limit of 120 minutes, and no figure on an idle
   2-core machine exists.
