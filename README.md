@@ -208,13 +208,13 @@ shipped size. The wiring between units is timed only by `make synth`. Every
 port budget now counts from a virtual clock at the unit's own insertion delay,
 and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
-No unit has yet passed. The latest attempt ran every unit from the present RTL
-and flow (hold split at the clock edge, reset exceptions dropped before clock
-tree synthesis, dj_codetab on the registered code-table writes, dj_out filled
-to 30 %), eleven runs at once beside CI and test builds. dj_regs finished. The
-six larger units were stopped in global routing after about three hours, and
-dj_jobq, dj_sched, dj_stats and dj_synd were still in detailed routing when
-this table was written. Figures after clock tree synthesis use estimated
+dj_stats passes, the first unit to do so. The latest attempt ran every unit
+from the present RTL and flow (hold split at the clock edge, reset exceptions
+dropped before clock tree synthesis, dj_codetab on the registered code-table
+writes, dj_out filled to 30 %), eleven runs at once beside CI and test builds.
+dj_stats and dj_regs finished. The six larger units were stopped in global
+routing after about three hours, and dj_jobq, dj_sched and dj_synd were still
+in detailed routing when this table was written. Figures after clock tree synthesis use estimated
 wiring, not a routed layout. Setup is the worst slack at the slow corner after
 the flow's repair at that stage, hold the worst at the fast corner after hold
 repair.
@@ -224,7 +224,7 @@ repair.
 | dj_regs | shipped | finished: 752 cells, routed, no router violation, FAIL | -0.0002 ns from `axil_req_i[8]` to `stats_addr_o[3]` | +0.109 ns (recovery +4.139 ns, removal +0.216 ns) |
 | dj_jobq | shipped | detailed routing | -0.03 ns after clock tree | no violation after clock tree |
 | dj_sched | shipped | detailed routing, 2 violations left | +0.02 ns after clock tree | no violation after clock tree |
-| dj_stats | shipped | detailed routing | +0.05 ns after clock tree | no violation after clock tree |
+| dj_stats | shipped | finished: 5,981 cells, routed, no router violation, PASS | +0.2459 ns | +0.0206 ns (recovery +0.4132 ns, removal +0.3327 ns) |
 | dj_synd | shipped | detailed routing | +0.06 ns after clock tree | no violation after clock tree |
 | dj_part | 10 lanes | global routing, stopped | +0.06 ns after clock tree | -0.168 ns at `flip_last_o` |
 | dj_mexch | 24 lanes | global routing, stopped | +0.05 ns after clock tree | -0.019 ns at `owner_o[357]` |
@@ -242,7 +242,7 @@ with congestion at 40 % fill in the first attempt.
 
 ## Known issues
 
-- `make pnr` does not pass (layout table above). dj_regs misses setup by
+- `make pnr` does not pass (layout table above). Only dj_stats passes. dj_regs misses setup by
   0.2 ps at a port-to-port crossing after two finished attempts. The other
   units have no finished run with the present configuration, because the
   runs shared one machine with CI and builds and were stopped for time. The
