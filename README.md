@@ -212,9 +212,9 @@ dj_stats passes, the first unit to do so. The latest attempt ran every unit
 from the present RTL and flow (hold split at the clock edge, reset exceptions
 dropped before clock tree synthesis, dj_codetab on the registered code-table
 writes, dj_out filled to 30 %), eleven runs at once beside CI and test builds.
-dj_stats and dj_regs finished. The six larger units were stopped in global
-routing after about three hours, and dj_jobq, dj_sched and dj_synd were still
-in detailed routing when this table was written. Figures after clock tree synthesis use estimated
+dj_stats, dj_regs and dj_jobq finished. The six larger units were stopped in
+global routing after about three hours, and dj_sched and dj_synd were still in
+detailed routing when this table was written. Figures after clock tree synthesis use estimated
 wiring, not a routed layout. Setup is the worst slack at the slow corner after
 the flow's repair at that stage, hold the worst at the fast corner after hold
 repair.
@@ -222,7 +222,7 @@ repair.
 | Unit | Size | Stage reached | Setup, slow | Hold, fast |
 | --- | --- | --- | --- | --- |
 | dj_regs | shipped | finished: 752 cells, routed, no router violation, FAIL | -0.0002 ns from `axil_req_i[8]` to `stats_addr_o[3]` | +0.109 ns (recovery +4.139 ns, removal +0.216 ns) |
-| dj_jobq | shipped | detailed routing | -0.03 ns after clock tree | no violation after clock tree |
+| dj_jobq | shipped | finished: 8,940 cells, routed, no router violation, FAIL | +0.1009 ns | -0.0719 ns from `u_sq.count_o[2]$_DFFE_PN0P_/Q` to `sq_count_o[2]` (recovery +4.3876 ns, removal +0.4218 ns) |
 | dj_sched | shipped | detailed routing, 2 violations left | +0.02 ns after clock tree | no violation after clock tree |
 | dj_stats | shipped | finished: 5,981 cells, routed, no router violation, PASS | +0.2459 ns | +0.0206 ns (recovery +0.4132 ns, removal +0.3327 ns) |
 | dj_synd | shipped | detailed routing | +0.06 ns after clock tree | no violation after clock tree |
@@ -235,15 +235,18 @@ repair.
 
 dj_regs misses by 0.2 ps on a path that crosses the unit without a flop: the
 AXI4-Lite read address goes through two port buffers to the statistics read
-address, and the input and output budgets leave 0.25 ns for the crossing. In
-the first attempt it missed by 4 ps of setup and 0.146 ns of hold at outputs
-driven from flops, so it has now missed twice. dj_out failed global routing
+address, and the input and output budgets leave 0.25 ns for the crossing.
+dj_jobq misses hold at the fast corner by 0.072 ns at the output
+`sq_count_o[2]`, driven from a flop. In the first attempt dj_regs and dj_jobq
+both finished and missed by 4 ps of setup and 0.146 ns of hold at outputs
+driven from flops, so each has now missed twice. dj_out failed global routing
 with congestion at 40 % fill in the first attempt.
 
 ## Known issues
 
 - `make pnr` does not pass (layout table above). Only dj_stats passes. dj_regs misses setup by
-  0.2 ps at a port-to-port crossing after two finished attempts. The other
+  0.2 ps at a port-to-port crossing and dj_jobq misses hold by 0.072 ns, each
+  after two finished attempts. The other
   units have no finished run with the present configuration, because the
   runs shared one machine with CI and builds and were stopped for time. The
   misses seen so far are at output ports (dj_out, dj_enc, dj_llrin) and at the
