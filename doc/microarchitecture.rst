@@ -670,7 +670,7 @@ dj_regs     0.592 ns      0.271 ns      0.014 ns
 dj_codetab  3.710 ns      2.575 ns      1.515 ns
 dj_jobq     0.903 ns      0.531 ns      0.057 ns
 dj_stats    0.709 ns      0.400 ns      0.142 ns
-dj_llrin    3.321 ns      2.188 ns      0.666 ns
+dj_llrin    3.786 ns      2.377 ns      0.807 ns
 dj_enc      2.338 ns      1.332 ns      0.378 ns
 dj_out      2.087 ns      1.278 ns      0.358 ns
 dj_synd     0.840 ns      0.403 ns      0.068 ns

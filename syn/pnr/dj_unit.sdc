@@ -18,7 +18,7 @@ set latencies {
   dj_codetab {3.710 2.575}
   dj_jobq    {0.903 0.531}
   dj_stats   {0.709 0.400}
-  dj_llrin   {3.321 2.188}
+  dj_llrin   {3.786 2.377}
   dj_enc     {2.338 1.332}
   dj_out     {2.087 1.278}
   dj_synd    {0.840 0.403}
