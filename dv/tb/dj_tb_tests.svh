@@ -1,3 +1,5 @@
+`include "dj_tb_spec_tests.svh"
+
 class dj_tests;
   dj_env env;
   dj_axil_host host;
@@ -85,6 +87,8 @@ class dj_tests;
       "r13": t_r13();
       "tab_traffic_enc", "tab_traffic_dec", "tab_commit_bind": t_tab_traffic(name);
       "edge_sq", "edge_cq", "edge_err", "edge_bank", "edge_stats": dj_edge_tests::start(env, name);
+      "spec_regs", "spec_irq", "spec_reset", "spec_llr", "spec_tab_bits", "spec_axi_order":
+      dj_spec_tests::start(env, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
