@@ -364,6 +364,23 @@ t_edge_stats         statistics read right after a job's completion entry is see
                      register reads back to back and with gaps, ITER_LIMIT written and
                      read in the same cycle and one cycle apart, a statistics clear with
                      a read in the same cycle and the next
+t_spec_regs          writes with every strobe pattern, accesses to unaligned addresses,  registers
+                     ITER_LIMIT written with high bits set, CTRL with bit 0 clear,
+                     CQ_POP with data
+t_spec_irq           each ERR_STATUS bit raised by its own event and enabled alone, then errors
+                     cleared one at a time in random order with irq and IRQ_STATUS read
+                     after each clear, and the completion bit against ERR_STATUS writes
+t_spec_reset         reset after traffic with entries queued and errors, enables, limit  reset
+                     and TAB_ADDR set, irq at the assertion, every register after it,
+                     pushes on slots loaded before it, a first TAB_DATA write without
+                     TAB_ADDR
+t_spec_llr           LLR frames and a stray beat offered before their push, frames with  corner case
+                     TUSER high on every beat, descriptors with bits 15:12 set
+t_spec_tab_bits      parameter and shift words with their unused bits set and random     table
+                     words at indices 4 to 7, then jobs and encoder codewords on them,
+                     and shift writes of L, 127 and L - 1
+t_spec_axi_order     40 writes back to back with the write response held 0 to 7 cycles   registers
+                     and W up to 3 cycles after AW
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the
