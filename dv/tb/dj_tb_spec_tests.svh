@@ -527,7 +527,8 @@ class dj_spec_tests;
     frame_done = 1;
   endtask
 
-  // a push whose reserved bits 15:12 are set, with the model told the descriptor without them
+  // The model reads bits 13:12 for the planned approximate check node, which the specification
+  // reserves, so it is told the descriptor without bits 15:12.
   task automatic push_reserved(logic [31:0] descriptor, logic [3:0] reserved);
     dj_axil_resp_e resp;
     dj_job job;
@@ -626,7 +627,8 @@ class dj_spec_tests;
   endtask
 
   // Unused bits of the parameter and shift words, and every bit of the reserved indices 4 to 7,
-  // are written as random ones. The model gets the clean image.
+  // are written as random ones. The model gets the clean image, because it reads index 4 for the
+  // planned approximate check node.
   task automatic t_tab_bits();
     tab_word_t clean[$];
     tab_word_t written[$];
@@ -680,7 +682,7 @@ class dj_spec_tests;
       if (!accepted) tb_fail("model refused the commit of the clean image");
       env.expect_tab_status(slot, 0, "after a load with unused bits set");
 
-      // the index of TAB_ADDR after TAB_DATA writes is printed only, see the report
+      // the read-back index after TAB_DATA writes is not specified, so it is printed only
       host.write_expect(REG_TAB_ADDR, {13'b0, 3'(slot), 1'b0, 3'd0, 12'd5}, RESP_OKAY, "TAB_ADDR");
       write_pairs(slot, none, tail);
       host.read_value(REG_TAB_ADDR, address);
