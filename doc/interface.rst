@@ -132,7 +132,9 @@ frame is busy, see `Banks, commit and busy`_.
 The host writes the table through ``TAB_ADDR`` and ``TAB_DATA``. ``TAB_ADDR``
 selects the slot, a region and a 12-bit index. Each write to ``TAB_DATA``
 stores the word at that location of the slot's shadow bank and then increments
-the index. The table cannot be read back. Locations not listed below are out of
+the index, also when the write is refused, so a read of ``TAB_ADDR`` returns the
+location of the next word. The index wraps from 4095 to 0. The table cannot be
+read back. Locations not listed below are out of
 range.
 
 Parameter region (region 0)

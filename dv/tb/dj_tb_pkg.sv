@@ -1277,6 +1277,7 @@ package dj_tb_pkg;
   `include "dj_tb_enc_tests.svh"
   `include "dj_tb_tab_tests.svh"
   `include "dj_tb_edge_tests.svh"
+  `include "dj_tb_spec_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

@@ -637,7 +637,6 @@ class dj_spec_tests;
     string overrides[2];
     bit accepted;
     int slot;
-    logic [31:0] address;
     overrides = '{"n_short=37 q=2 llr_shift=1", "mode=1 k_full=6 n_short=100"};
     enc_env.start();
     for (int n = 0; n < 2; n++) begin
@@ -682,12 +681,11 @@ class dj_spec_tests;
       if (!accepted) tb_fail("model refused the commit of the clean image");
       env.expect_tab_status(slot, 0, "after a load with unused bits set");
 
-      // the read-back index after TAB_DATA writes is not specified, so it is printed only
+      // every TAB_DATA write moves the index, so TAB_ADDR reads the index after the last word
       host.write_expect(REG_TAB_ADDR, {13'b0, 3'(slot), 1'b0, 3'd0, 12'd5}, RESP_OKAY, "TAB_ADDR");
       write_pairs(slot, none, tail);
-      host.read_value(REG_TAB_ADDR, address);
-      $display("SPEC TAB_ADDR 0x%05x after a TAB_ADDR write of index 5 and three TAB_DATA writes",
-               address);
+      host.read_expect(REG_TAB_ADDR, {13'b0, 3'(slot), 1'b0, 3'(tail[$].region), 12'(tail[$].index + 1)},
+                       '1, "TAB_ADDR after the unused parameter words");
     end
 
     // decoded and encoded against the model's clean banks

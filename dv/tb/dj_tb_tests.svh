@@ -1,4 +1,3 @@
-`include "dj_tb_spec_tests.svh"
 
 class dj_tests;
   dj_env env;
