@@ -661,6 +661,19 @@ fast tree. A figure is taken from a run to the clock tree result, without the
 timing repair of that step, with the floorplan of the full run. The constraint
 file stops the flow on a unit without a figure.
 
+In dj_part the latency balancer evens out the register tree against the
+latest gated trees at the slow corner with a chain of clock buffers at the
+root, while the gated trees reach their flops over long wires that are almost
+as slow at the fast corner. The register tree then runs about 0.3 ns ahead of
+the figure at the fast corner, and hold repair alone leaves outputs of the
+flop class failing, because padding costs 2.3 to 2.6 ns of setup per ns of
+hold there. After the tree is built, each flop behind a flop-class output of
+dj_part gets a chain of small clock buffers at its clock pin, as many as its
+hold needs up to 0.15 ns and no more than an even split of its own setup and
+hold slack allows (hook ``cts_ports.tcl``). The unit's figure is that of the
+tree before the chains (report ``4_clock_latency_tree.rpt``), because a
+delayed port register is no flop of the unit's own tree.
+
 =========== ============= ============= ==================
 Unit        Latency, slow Latency, fast Skew in the unit,
                                         slow

@@ -88,5 +88,10 @@ endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
+# The register tree of dj_part runs ahead of its gated trees at the fast corner, so the
+# flops behind its flop-class outputs get a later clock ahead of hold repair.
+ifeq ($(PNR_UNIT),dj_part)
+export PRE_CTS_TCL = $(PNR_DIR)/cts_ports.tcl
+endif
 export POST_CTS_TCL = $(PNR_DIR)/latency.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
