@@ -69,50 +69,75 @@ module dj_enc_core
   // issue stage: one generator row per cycle
   logic                   run_q;
   logic         [Z_W-1:0] row_q;
+  logic                   last_row_q;
+  logic                   may_start_q;
   dj_enc_word_t           i_word_q;
-  logic                   last_row;
-  logic                   acc_pending;
   logic                   start;
   logic                   fix_busy_q;
   logic                   g_valid_q;
   logic                   t_valid_q;
   logic                   e_valid_q;
+  logic                   e_last_q;
   logic                   acc_full_q;
+  logic                   acc_move;
   logic                   i_word_clk;
 
-  assign last_row = run_q && (row_q == i_word_q.z - 1'b1);
-  assign acc_pending = run_q || g_valid_q || t_valid_q || e_valid_q || acc_full_q;
+  // state of the next cycle
+  logic                   run_next;
+  logic                   last_row_next;
+  logic                   acc_full_next;
+  logic                   fix_busy_next;
+  logic                   pending_next;
+  logic                   may_start_next;
 
-  // a waiting host write to an encoder RAM holds the next codeword back, which gives it its gap;
-  // the codeword before must find the fix register free by the time the new first row lands
-  assign start = word_valid_i && !hold_i && (!run_q || last_row) && (!acc_pending || !fix_busy_q);
+  // A waiting host write to an encoder RAM holds the next codeword back, which gives it its gap.
+  // The codeword before must find the fix register free by the time the new first row lands.
+  // Every term but the codeword's valid and the hold is worked out a cycle ahead, because hold_i
+  // arrives late and the word gate checks its enable against its own early clock.
+  assign start = word_valid_i && may_start_q && !hold_i;
   assign word_ready_o = start;
+
+  assign run_next = start || (run_q && !last_row_q);
+  assign last_row_next = start ? (word_i.z == Z_W'(1))
+      : run_next && (row_q == i_word_q.z - Z_W'(2));
+  assign acc_full_next = (e_valid_q && e_last_q) || (acc_full_q && !acc_move);
+  assign fix_busy_next = !par_free_i && (acc_move || fix_busy_q);
+  assign pending_next = run_next || run_q || g_valid_q || t_valid_q || acc_full_next;
+  assign may_start_next = (!run_next || last_row_next) && (!pending_next || !fix_busy_next);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
-      row_q <= '0;
-    end else if (start) begin
-      run_q <= 1'b1;
-      row_q <= '0;
-    end else if (last_row) begin
-      run_q <= 1'b0;
-    end else if (run_q) begin
-      row_q <= row_q + 1'b1;
+      run_q       <= 1'b0;
+      row_q       <= '0;
+      last_row_q  <= 1'b0;
+      may_start_q <= 1'b1;
+    end else begin
+      run_q       <= run_next;
+      last_row_q  <= last_row_next;
+      may_start_q <= may_start_next;
+      if (start) begin
+        row_q <= '0;
+      end else if (run_next) begin
+        row_q <= row_q + 1'b1;
+      end
     end
   end
 
+  // The gate leaves the late hold out and the hold keeps the record instead, so that the record
+  // changes only at a start.
   dj_clkgate #(
       .BITS($bits(dj_enc_word_t))
   ) u_i_word_gate (
       .clk_i    (clk_i),
-      .en_i     (start),
+      .en_i     (word_valid_i && may_start_q),
       .test_en_i(test_en_i),
       .clk_o    (i_word_clk)
   );
 
   always_ff @(posedge i_word_clk) begin
-    i_word_q <= word_i;
+    if (!hold_i) begin
+      i_word_q <= word_i;
+    end
   end
 
   assign gen_rd_en_o   = run_q;
@@ -132,7 +157,7 @@ module dj_enc_core
     end else begin
       g_valid_q <= run_q;
       g_first_q <= run_q && (row_q == '0);
-      g_last_q  <= last_row;
+      g_last_q  <= last_row_q;
     end
   end
 
@@ -142,6 +167,9 @@ module dj_enc_core
   dj_enc_word_t t_word_q;
   logic         t_word_clk;
   logic         load;
+
+  // information columns of the codeword in stage T, one flag per engine
+  logic [MAX_KB-1:0] t_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,7 +186,7 @@ module dj_enc_core
   // The record is taken from stage I while its first row is in stage G. The next codeword may
   // replace the stage I record at that same edge when Z = 2.
   dj_clkgate #(
-      .BITS($bits(dj_enc_word_t))
+      .BITS($bits(dj_enc_word_t) + MAX_KB)
   ) u_t_word_gate (
       .clk_i    (clk_i),
       .en_i     (g_valid_q && g_first_q),
@@ -168,6 +196,9 @@ module dj_enc_core
 
   always_ff @(posedge t_word_clk) begin
     t_word_q <= i_word_q;
+    for (int unsigned col = 0; col < MAX_KB; col++) begin
+      t_live_q[col] <= (NB_W'(col) < i_word_q.kb);
+    end
   end
 
   assign load = t_valid_q && t_first_q;
@@ -176,7 +207,6 @@ module dj_enc_core
   logic [ENGINE_GEN_W-1:0] gen_mask;
   logic [ENGINE_GEN_W-1:0] e_gen;
   logic                    e_first_q;
-  logic                    e_last_q;
   logic [         Z_W-1:0] e_z_q;
   logic [        NB_W-1:0] e_kb_q;
   logic [        MB_W-1:0] e_mb_q;
@@ -232,8 +262,9 @@ module dj_enc_core
     logic [LANES-1:0] turned;
     logic             engine_clk;
 
-    assign load_col = load && (NB_W'(col) < t_word_q.kb);
-    assign turn_col = e_valid_q && !e_last_q && (NB_W'(col) < e_kb_q);
+    // Stage E turns only under a row whose successor is in stage T, which has the same record.
+    assign load_col = load && t_live_q[col];
+    assign turn_col = e_valid_q && !e_last_q && t_live_q[col];
     assign turned   = {engine_q[col][LANES-2:0], |(engine_q[col] & lane_top)} & lane_live;
 
     dj_clkgate #(
@@ -281,7 +312,6 @@ module dj_enc_core
   logic         [MAX_MB-1:0][LANES-1:0] acc_q;
   dj_enc_word_t                         acc_word_q;
   logic                                 acc_word_clk;
-  logic                                 acc_move;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_acc
     logic acc_clk;
@@ -322,10 +352,8 @@ module dj_enc_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_full_q <= 1'b0;
-    end else if (e_valid_q && e_last_q) begin
-      acc_full_q <= 1'b1;
-    end else if (acc_move) begin
-      acc_full_q <= 1'b0;
+    end else begin
+      acc_full_q <= acc_full_next;
     end
   end
 
@@ -389,9 +417,9 @@ module dj_enc_core
       dense_read_q  <= dense_rd_en_o;
       dense_table_q <= dense_read_q;
       dense_valid_q <= dense_table_q;
+      fix_busy_q    <= fix_busy_next;
       if (acc_move) begin
-        pending_q  <= differ;
-        fix_busy_q <= 1'b1;
+        pending_q <= differ;
       end else if (dense_rd_en_o) begin
         pending_q[next_row] <= 1'b0;
       end
@@ -399,8 +427,7 @@ module dj_enc_core
         taken_q <= 1'b1;
       end
       if (par_free_i) begin
-        fix_busy_q <= 1'b0;
-        taken_q    <= 1'b0;
+        taken_q <= 1'b0;
       end
     end
   end
@@ -466,6 +493,34 @@ module dj_enc_core
 
   last_row_fills_free_accumulators :
   assert property (@(posedge clk_i) disable iff (!rst_ni) e_valid_q && e_last_q |-> !acc_full_q);
+
+  logic [MAX_KB-1:0] t_live_check;
+
+  always_comb begin
+    for (int unsigned col = 0; col < MAX_KB; col++) begin
+      t_live_check[col] = (NB_W'(col) < t_word_q.kb);
+    end
+  end
+
+  t_live_matches_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t_valid_q |-> t_live_q == t_live_check);
+
+  turn_under_stage_t_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_valid_q && !e_last_q |-> t_valid_q && (t_word_q.kb == e_kb_q));
+
+  record_only_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start |=> $stable(i_word_q));
+
+  last_row_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_row_q == (run_q && (row_q == i_word_q.z - 1'b1)));
+
+  // verilog_format: off
+  may_start_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) may_start_q == ((!run_q || last_row_q)
+      && (!(run_q || g_valid_q || t_valid_q || e_valid_q || acc_full_q) || !fix_busy_q)));
+  // verilog_format: on
 
   engine_rows_in_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_q |-> row_q < i_word_q.z);
