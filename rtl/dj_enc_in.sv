@@ -44,6 +44,8 @@ module dj_enc_in
   logic                       stray;
   logic                       open_bad;
   logic                       open_word;
+  logic                       idle_free;
+  logic                       beat_offered;
 
   // shape of the codeword named on a start beat
   logic     [     SLOT_W-1:0] new_slot;
@@ -82,7 +84,7 @@ module dj_enc_in
       .BITS($bits(dj_enc_word_t) + ENC_BEATS_W)
   ) u_shape_gate (
       .clk_i    (clk_i),
-      .en_i     (open_word),
+      .en_i     (s_enc_i.tvalid && idle_free && s_enc_i.tuser.start && valid_i[new_slot]),
       .test_en_i(test_en_i),
       .clk_o    (shape_clk)
   );
@@ -116,6 +118,7 @@ module dj_enc_in
   logic [        Z_W-1:0] skip_q;
   logic [     FILL_W-1:0] need_q;
   logic                   ready_q;
+  logic                   can_take_q;
   logic                   more;
   logic                   can_take;
   logic                   take_col;
@@ -148,9 +151,12 @@ module dj_enc_in
   logic [     FILL_W-1:0] need_take;
   logic [     FILL_W-1:0] need_next;
   logic                   ready_next;
+  logic                   can_take_next;
   logic [        Z_W-1:0] open_skip;
   logic [     FILL_W-1:0] open_need;
+  logic                   open_more;
   logic                   open_ready;
+  logic                   open_take;
 
   // shortened lanes of a column, the first n_short kept bits overall
   function automatic logic [Z_W-1:0] skip_of(logic [NSHORT_W-1:0] short_left, logic [Z_W-1:0] keep);
@@ -174,9 +180,14 @@ module dj_enc_in
     return take_any ? (32'(fill) <= 32'(need) + LANES) : (32'(fill) <= LANES);
   endfunction
 
+  function automatic logic take_of(logic [FILL_W-1:0] fill, logic [FILL_W-1:0] need,
+                                   logic beats_due, logic done);
+    return !done && (!beats_due || (fill >= need));
+  endfunction
+
   // once every expected beat is in, or the codeword closed early, missing bits read as zero
   assign more = !closed_q && (beats_q != beats_exp_q);
-  assign can_take = (state_q == ST_OPEN) && !done_q && (!more || (fill_q >= need_q));
+  assign can_take = can_take_q;
   assign take_col = can_take && !fix_phase_q;
   assign take_fix = can_take && fix_phase_q;
   assign take = can_take ? need_q : '0;
@@ -191,6 +202,12 @@ module dj_enc_in
       default: s_enc_ready_o = 1'b0;
     endcase
   end
+
+  // The store and shape gates take the beat ahead of TREADY's reset term, and the store gate also
+  // ahead of the start and code checks, which arrive late. A beat refused by those checks leaves
+  // the bit store as it was, and loads the shape only in reset, where it is never read.
+  assign idle_free = (state_q == ST_IDLE) && !word_valid_q;
+  assign beat_offered = s_enc_i.tvalid && (idle_free || ((state_q == ST_OPEN) && ready_q));
 
   assign append = xfer && (state_q == ST_OPEN) && more;
   assign extra = xfer && (state_q == ST_OPEN) && !more;
@@ -214,17 +231,14 @@ module dj_enc_in
   assign skip_next = take_col ? skip_take : skip_q;
   assign need_next = take_col ? need_take : need_q;
   assign ready_next = ready_of(fill_next, need_next, more_next, closed_next, done_next);
+  assign can_take_next = take_of(fill_next, need_next, more_next, done_next);
 
   // first cycle of a new codeword, one beat in
   assign open_skip = skip_of(new_code.n_short, new_code.z - new_code.n_punct);
   assign open_need = need_of(1'b0, new_code.n_fix, new_code.z, open_skip);
-  assign open_ready = ready_of(
-      FILL_W'(BEAT_W),
-      open_need,
-      !s_enc_i.tlast && (new_beats != ENC_BEATS_W'(1)),
-      s_enc_i.tlast,
-      1'b0
-  );
+  assign open_more = !s_enc_i.tlast && (new_beats != ENC_BEATS_W'(1));
+  assign open_ready = ready_of(FILL_W'(BEAT_W), open_need, open_more, s_enc_i.tlast, 1'b0);
+  assign open_take = take_of(FILL_W'(BEAT_W), open_need, open_more, 1'b0);
 
   assign short_err = (open_word && s_enc_i.tlast && (new_beats != ENC_BEATS_W'(1)))
       || (append && s_enc_i.tlast && (beats_q + 1'b1 != beats_exp_q));
@@ -237,7 +251,7 @@ module dj_enc_in
       .BITS(HOLD_W)
   ) u_hold_gate (
       .clk_i    (clk_i),
-      .en_i     (open_word || append || can_take),
+      .en_i     (beat_offered || can_take),
       .test_en_i(test_en_i),
       .clk_o    (hold_clk)
   );
@@ -278,6 +292,7 @@ module dj_enc_in
       skip_q       <= '0;
       need_q       <= '0;
       ready_q      <= 1'b0;
+      can_take_q   <= 1'b0;
       len_err_q    <= 1'b0;
       buffer_q     <= '0;
       word_valid_q <= 1'b0;
@@ -307,6 +322,7 @@ module dj_enc_in
             skip_q       <= open_skip;
             need_q       <= open_need;
             ready_q      <= open_ready;
+            can_take_q   <= open_take;
             len_err_q    <= short_err;
             buffer_q     <= (buffer_q == ENC_BUF_W'(ENC_BUFS - 1)) ? '0 : buffer_q + 1'b1;
           end else if (open_bad && !s_enc_i.tlast) begin
@@ -328,6 +344,7 @@ module dj_enc_in
           skip_q       <= skip_next;
           need_q       <= need_next;
           ready_q      <= ready_next;
+          can_take_q   <= can_take_next;
           if (short_err || long_err) begin
             len_err_q <= 1'b1;
           end
@@ -339,7 +356,10 @@ module dj_enc_in
             word_valid_q <= 1'b1;
           end
         end
-        default: state_q <= ST_IDLE;
+        default: begin
+          state_q    <= ST_IDLE;
+          can_take_q <= 1'b0;
+        end
       endcase
     end
   end
@@ -442,6 +462,10 @@ module dj_enc_in
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_OPEN |->
       ready_q == (more ? 32'(rest) + BEAT_W <= HOLD_W : !closed_q));
   // verilog_format: on
+
+  take_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      can_take_q == ((state_q == ST_OPEN) && !done_q && (!more || (fill_q >= need_q))));
 
   handoff_after_last_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> !take_col);
