@@ -444,6 +444,25 @@ column of the next codeword can reach staging in that same cycle at the
 earliest, and it lands at the load edge, so the engines still take the column
 before it.
 
+Clock-gate enables
+~~~~~~~~~~~~~~~~~~
+
+A clock gate checks its enable against its own clock pin, which the clock tree
+reaches earlier than the flops behind the gate, so the enables in dj_enc_in and
+dj_enc_core are taken from flops through a few gates. dj_enc_core works out
+every start condition except the record's valid and ``enc_hold_o`` one cycle
+ahead into a flop. The stage I record is enabled whenever a record waits and the
+engines and the fix register allow a start. ``enc_hold_o`` arrives late, so it
+is left out of that enable and keeps the record's old value at the flops
+instead. Each engine is enabled by a flag of its column that is registered with
+the stage T record.
+
+dj_enc_in registers whether the gearbox takes a column in the next cycle. Its
+bit store is enabled by every beat offered while the intake can take one, ahead
+of the reset term of TREADY and the start and slot checks, and a beat that those
+checks refuse leaves the store unchanged. The shape registers leave out only the
+reset term.
+
 Throughput
 ~~~~~~~~~~
 
