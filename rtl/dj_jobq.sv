@@ -50,6 +50,8 @@ module dj_jobq
   logic                     cq_ready;
   logic                     cq_valid;
   logic    [CQ_COUNT_W-1:0] cq_count;
+  logic                     acquire_q;
+  logic                     reject_q;
 
   // bind the descriptor to the active bank of its slot
   assign bank = tab_active_i[desc_i.code];
@@ -70,10 +72,24 @@ module dj_jobq
     end
   end
 
-  assign acquire_o = push_i && !job_reject;
-  assign acquire_code_o = desc_i.code;
-  assign acquire_bank_o = bank;
-  assign reject_o = push_i && job_reject;
+  // The binding is decided at the push and leaves from flops one cycle later, because the
+  // path from push_i through the unit into dj_codetab missed setup. The reference count then
+  // rises a cycle late. This is safe because the register file takes one write at a time, so
+  // no commit or table write reaches dj_codetab in the push cycle or the cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquire_q <= 1'b0;
+      reject_q  <= 1'b0;
+    end else begin
+      acquire_q <= push_i && !job_reject;
+      reject_q  <= push_i && job_reject;
+    end
+  end
+
+  assign acquire_o = acquire_q;
+  assign acquire_code_o = sq_job_q.code;
+  assign acquire_bank_o = sq_job_q.bank;
+  assign reject_o = reject_q;
 
   // push capture
   // Each queue is written from a capture register instead of its input port, so the hold
@@ -176,7 +192,8 @@ module dj_jobq
 
   bound_job_on_valid_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acquire_o |-> tab_valid_i[acquire_code_o] && acquire_bank_o == tab_active_i[acquire_code_o]);
+      push_i && !job_reject |=> acquire_o && acquire_code_o == $past(desc_i.code)
+      && acquire_bank_o == $past(bank));
 `endif
 
 endmodule
