@@ -16,7 +16,7 @@ set latencies {
   dj_part    {2.293 1.464}
   dj_regs    {0.592 0.271}
   dj_codetab {3.710 2.575}
-  dj_jobq    {0.903 0.531}
+  dj_jobq    {0.804 0.438}
   dj_stats   {0.709 0.400}
   dj_llrin   {3.786 2.377}
   dj_enc     {2.338 1.332}
@@ -72,7 +72,7 @@ set nets [subst {
   $flop  {dj_jobq sq_count_o dj_jobq cq_count_o}  {dj_regs sq_count_i dj_regs cq_count_i dj_regs idle_i}
   $logic {dj_jobq cq_head_o}  {dj_regs cq_head_i}
   4.0    {dj_regs cq_pop_o}  {dj_jobq cq_pop_i}
-  6.7    {dj_jobq acquire_o dj_jobq acquire_code_o dj_jobq acquire_bank_o dj_jobq reject_o}
+  $flop  {dj_jobq acquire_o dj_jobq acquire_code_o dj_jobq acquire_bank_o dj_jobq reject_o}
          {dj_codetab acquire_i dj_codetab acquire_code_i dj_codetab acquire_bank_i dj_regs err_event_i}
   $logic {dj_jobq job_valid_o dj_jobq job_o}  {dj_llrin job_valid_i dj_llrin job_i}
   $logic {dj_jobq cq_full_o}  {dj_out cq_full_i}
