@@ -66,6 +66,27 @@ module dj_fv_jobq
     endcase
   end
 
+  // binding as decided at the push, expected at the ports one cycle later
+  logic              bind_acquire_q;
+  logic              bind_reject_q;
+  logic [SLOT_W-1:0] bind_code_q;
+  logic              bind_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_acquire_q <= 1'b0;
+      bind_reject_q  <= 1'b0;
+    end else begin
+      bind_acquire_q <= push_i && !expected_reject;
+      bind_reject_q  <= push_i && expected_reject;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bind_code_q <= desc_i.code;
+    bind_bank_q <= expected.bank;
+  end
+
   // a reject job carries only its tag, completion bit and status
   function automatic logic job_matches(input dj_job_t seen, input dj_job_t want);
     if (want.reject) begin
@@ -166,11 +187,11 @@ module dj_fv_jobq
   cq_pop_with_entry :
   assume property (@(posedge clk_i) !rst_ni || !cq_pop_i || cq_count_o != '0);
 
-  // binding at the push
-  jobq_binds_at_push :
+  // binding one cycle after the push
+  jobq_binds_after_push :
   assert property (@(posedge clk_i) !rst_ni
-      || (acquire_o == (push_i && !expected_reject) && reject_o == (push_i && expected_reject)
-          && (!acquire_o || (acquire_code_o == desc_i.code && acquire_bank_o == expected.bank))));
+      || (acquire_o == bind_acquire_q && reject_o == bind_reject_q
+          && (!acquire_o || (acquire_code_o == bind_code_q && acquire_bank_o == bind_bank_q))));
 
   // order and contents
   jobq_job_in_place :
@@ -189,6 +210,9 @@ module dj_fv_jobq
   jobq_bound_job_out :
   cover property (@(posedge clk_i) rst_ni && job_leaves && !job_want_q.reject && job_want_q.bank
       && job_want_q.full && 32'(job_ahead_q) == 0 && 32'(sq_held_q) == SQ_DEPTH);
+  jobq_bind_back_to_back :
+  cover property (@(posedge clk_i) rst_ni && acquire_o && push_i && !expected_reject
+      && desc_i.code == acquire_code_o && expected.bank != acquire_bank_o);
   jobq_reject_out :
   cover property (@(posedge clk_i) rst_ni && job_leaves && job_want_q.reject && job_want_q.cpl);
   jobq_entry_out :
@@ -207,12 +231,19 @@ module dj_fv_jobq
   cq_pop_with_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_pop_i |-> cq_count_o != '0);
 
-  jobq_binds_at_push :
+  jobq_binds_after_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acquire_o == (push_i && !expected_reject) && reject_o == (push_i && expected_reject));
+      acquire_o == bind_acquire_q && reject_o == bind_reject_q);
   jobq_binds_active_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acquire_o |-> acquire_code_o == desc_i.code && acquire_bank_o == expected.bank);
+      acquire_o |-> acquire_code_o == bind_code_q && acquire_bank_o == bind_bank_q);
+
+  // The reference count rises one cycle after the push. No commit can flip the slot in the
+  // push cycle, so the bound bank is still active and valid when the count rises, and no
+  // table write can reach it before.
+  jobq_bound_bank_still_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acquire_o |-> tab_valid_i[acquire_code_o] && tab_active_i[acquire_code_o] == acquire_bank_o);
 
   jobq_job_in_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_leaves |-> job_matches(
