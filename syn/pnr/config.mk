@@ -78,10 +78,11 @@ export MACRO_PLACE_HALO = 30 30
 
 # repair
 export HOLD_SLACK_MARGIN = 0.2
-# In dj_jobq each capture register feeds all 32 entries of its queue over a bare wire into
-# the entry flops, so 2,572 endpoints lie within 0.2 ns of hold after clock tree synthesis
-# and repair stops the flow at its buffer limit (RSZ-0060) after 2,126 hold buffers, with
-# every endpoint already above +0.16 ns. This unit is repaired to 0.1 ns.
+# The library has no flop with a load enable, so each of the 32 entries of a dj_jobq queue keeps
+# its value through a multiplexer from its own output, a loop with about 0.16 ns of hold slack.
+# Those loops put 2,572 endpoints within 0.2 ns of hold after clock tree synthesis, each needs a
+# buffer of its own, and repair stops the flow at its buffer limit (RSZ-0060) after 2,126 hold
+# buffers. This unit is repaired to 0.1 ns.
 ifeq ($(PNR_UNIT),dj_jobq)
 export HOLD_SLACK_MARGIN = 0.1
 endif
