@@ -133,9 +133,21 @@ Job flow
 Queues
 ~~~~~~
 
-dj_jobq binds a job in the cycle of its push, so ``acquire_o`` and ``reject_o``
-follow ``push_i`` in the same cycle, and writes the bound job into a capture
-register. The submission queue is written from that register in the next cycle.
+dj_jobq binds a job in the cycle of its push and writes the bound job into a
+capture register. The submission queue is written from that register in the
+next cycle. The binding (``acquire_o``, ``acquire_code_o``, ``acquire_bank_o``)
+and ``reject_o`` leave flops in that cycle too, because the path from
+``push_i`` through dj_jobq into dj_codetab missed setup by 0.10 ns in layout.
+The bank is still taken from ``tab_active_i`` in the push cycle, so the binding
+rule is unchanged, and only the reference count rises one cycle later. That
+delay is safe because a push and every table request are separate register
+writes. No request reaches dj_codetab in the push cycle, so no commit flips the
+slot then, and none in the cycle after, because dj_regs raises the push's
+BVALID in that cycle and takes no new AW or W until the response is
+transferred. The bound bank therefore stays active and valid until its count
+has risen, so no ``TAB_DATA`` write can reach it and ``TAB_STATUS`` never shows
+it as a shadow that is free. The reject bit reaches ERR_STATUS one cycle later
+as well, which is still before any read that follows the push's response.
 The completion queue takes each entry from dj_out through a capture register of
 its own in the same way. The inputs come from flops in dj_regs and dj_out over
 short paths, and with the queues written straight from the ports 2,499
@@ -157,8 +169,9 @@ the cycle after its push, and a push can be taken in every cycle.
 =========== ============================================ ==============================================
 Cycle       Submission push                              Completion post
 =========== ============================================ ==============================================
-``t``       ``push_i``, ``acquire_o``, ``reject_o``      ``cq_push_i``
-``t + 1``   counted in ``sq_count_o`` and ``full_o``     counted in ``cq_full_o``
+``t``       ``push_i``                                   ``cq_push_i``
+``t + 1``   ``acquire_o``, ``reject_o``, counted in      counted in ``cq_full_o``
+            ``sq_count_o`` and ``full_o``
 ``t + 2``   at the head (``job_valid_o``) when the       counted in ``cq_count_o``, at the head
             queue held no other job                      (``cq_head_o``) when the queue held no other
                                                          entry
@@ -601,10 +614,13 @@ nearest macro for the pin nets to reach the logic. Each macro keeps a halo of
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
 enter one capture register per queue, which takes the hold padding of the
-inputs, but each capture register reaches all 32 entries of its queue over a
-bare wire. Those 2,572 endpoints lie within 0.2 ns of hold after clock tree
-synthesis, and repair to 0.2 ns stops the flow at its buffer limit after 2,126
-hold buffers, with every endpoint already above +0.16 ns. The
+inputs. The library has no flop with a load enable, so every queue entry keeps
+its value through a multiplexer from its own output, and that loop has about
+0.16 ns of hold slack at the fast corner. These loops put 2,572 endpoints
+within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
+Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow at its
+buffer limit after 2,126 hold buffers. The path from a capture register into
+an entry has about 0.2 ns of hold slack. The
 write data of the dj_out macros comes straight from ``hd_data_i``, and the
 macros need 0.40 ns of hold at the fast corner. While inputs were counted from
 an ideal clock, that data arrived about 1.2 ns before the macro clock pins, so
@@ -668,7 +684,7 @@ Unit        Latency, slow Latency, fast Skew in the unit,
 dj_part     2.293 ns      1.464 ns      0.446 ns
 dj_regs     0.592 ns      0.271 ns      0.014 ns
 dj_codetab  3.710 ns      2.575 ns      1.515 ns
-dj_jobq     0.903 ns      0.531 ns      0.057 ns
+dj_jobq     0.804 ns      0.438 ns      0.081 ns
 dj_stats    0.709 ns      0.400 ns      0.142 ns
 dj_llrin    3.786 ns      2.377 ns      0.807 ns
 dj_enc      2.338 ns      1.332 ns      0.378 ns
@@ -700,8 +716,7 @@ deadline of each net along the path.
 ======================== ===============================================================
 Deadlines (ns)           Path
 ======================== ===============================================================
-3.0, 4.9, 6.7            dj_jobq ``full_o``, dj_regs ``sq_push_o``, dj_jobq ``acquire_o``
-                         and ``reject_o`` into dj_codetab and dj_regs
+3.0, 4.9                 dj_jobq ``full_o``, dj_regs ``sq_push_o``
 1.5, 4.0                 dj_jobq ``cq_count_o``, dj_regs ``cq_pop_o``
 3.0, 7.0                 dj_regs ``tab_req_o``, dj_codetab ``tab_req_ready_o``,
                          ``tab_rsp_err_o`` and ``enc_hold_o``
@@ -716,7 +731,8 @@ error events and the encoder bank binding and release leave flops, so
 ``stats_addr_o`` and ``stats_rd_o`` of dj_regs, ``rd_data_o`` of dj_stats and
 ``stray_err_o``, ``code_err_o``, ``len_err_o``, ``acquire_o``,
 ``acquire_code_o``, ``acquire_bank_o``, ``release_o``, ``release_code_o`` and
-``release_bank_o`` of dj_enc are in the flop class. So are the posts of dj_out
+``release_bank_o`` of dj_enc are in the flop class, and so are the bank
+binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
 at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 ``cq_entry_o``, ``stat_valid_o``, ``stat_o`` and the bank release), which leave
 flops one cycle after the last output beat. The LLR read data of dj_llrin
