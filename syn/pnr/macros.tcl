@@ -15,3 +15,101 @@ set ::env(RTLMP_FENCE_UX) [expr {$core_ux - $channel_x}]
 set ::env(RTLMP_FENCE_LY) [expr {$core_ly + $channel_y}]
 set ::env(RTLMP_FENCE_UY) [expr {$core_uy - $channel_y}]
 puts "macro fence $::env(RTLMP_FENCE_LX) $::env(RTLMP_FENCE_LY) $::env(RTLMP_FENCE_UX) $::env(RTLMP_FENCE_UY) um"
+
+# The macro placer leaves this fence and sets the 28 macros of dj_codetab against the
+# core edges, where the nets of the edge pins can cross them only on Metal5. Those
+# macros are placed here in three columns in the middle of the core instead. The
+# pins of a macro lie along one long side, so two macros are stacked with their pin
+# sides facing a shared channel, and the pin-free sides of neighbouring pairs meet.
+if {$::env(DESIGN_NAME) eq "dj_codetab"} {
+  set pin_channel 100.0
+  set back_gap 1.0
+  set column_gap 160.0
+
+  set macros [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {![[$inst getMaster] isBlock]} continue
+    set name [$inst getName]
+    regsub -all {\\} $name {} plain
+    if {[regexp {^u_(gen|dense|shift)_ram\.g_macros\.g_row\[(\d+)\]\.g_col\[(\d+)\]} $plain -> ram row col]} {
+      dict set macros $ram,$row,$col $inst
+    }
+  }
+  if {[dict size $macros] != 28} {
+    error "expected 28 macros in dj_codetab, found [dict size $macros]"
+  }
+
+  proc macro_height {inst} {
+    set master [$inst getMaster]
+    return [expr {[$master getHeight] / double([[ord::get_db_tech] getDbUnitsPerMicron])}]
+  }
+
+  # Each column is a list from the bottom up of single macros, whose pins face down,
+  # and of pairs, whose pins face each other.
+  proc column_height {column} {
+    global pin_channel back_gap
+    set height 0.0
+    foreach group $column {
+      foreach inst $group {
+        set height [expr {$height + [macro_height $inst]}]
+      }
+      if {[llength $group] == 2} {
+        set height [expr {$height + $pin_channel}]
+      }
+    }
+    return [expr {$height + ([llength $column] - 1) * $back_gap}]
+  }
+
+  # lower left corner on the 5 nm grid
+  proc place_at {inst x y orient} {
+    set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+    set grid [expr {$dbu / 200}]
+    $inst setOrient $orient
+    $inst setLocation [expr {round($x * $dbu / $grid) * $grid}] [expr {round($y * $dbu / $grid) * $grid}]
+    $inst setPlacementStatus FIRM
+  }
+
+  proc place_column {column x core_ly core_uy} {
+    global pin_channel back_gap
+    set y [expr {($core_ly + $core_uy - [column_height $column]) / 2.0}]
+    foreach group $column {
+      if {[llength $group] == 1} {
+        set inst [lindex $group 0]
+        place_at $inst $x $y R0
+        set y [expr {$y + [macro_height $inst] + $back_gap}]
+      } else {
+        lassign $group lower upper
+        place_at $lower $x $y MX
+        set y [expr {$y + [macro_height $lower] + $pin_channel}]
+        place_at $upper $x $y R0
+        set y [expr {$y + [macro_height $upper] + $back_gap}]
+      }
+    }
+  }
+
+  # generator columns pair the two macro rows of one word column
+  set left [list [list [dict get $macros gen,0,3]]]
+  set middle [list [list [dict get $macros gen,1,3]]]
+  foreach col {0 1 2} {
+    lappend left [list [dict get $macros gen,0,$col] [dict get $macros gen,1,$col]]
+  }
+  foreach col {4 5 6} {
+    lappend middle [list [dict get $macros gen,0,$col] [dict get $macros gen,1,$col]]
+  }
+
+  # dense and shift macros share the third column
+  set right {}
+  foreach col {0 2 4 6} {
+    lappend right [list [dict get $macros dense,0,$col] [dict get $macros dense,0,[expr {$col + 1}]]]
+  }
+  foreach col {0 2 4} {
+    lappend right [list [dict get $macros shift,0,$col] [dict get $macros shift,0,[expr {$col + 1}]]]
+  }
+
+  set width [expr {[[[dict get $macros gen,0,0] getMaster] getWidth] / double($dbu)}]
+  set x [expr {($core_lx + $core_ux - 3 * $width - 2 * $column_gap) / 2.0}]
+  foreach column [list $left $middle $right] {
+    place_column $column $x $core_ly $core_uy
+    set x [expr {$x + $width + $column_gap}]
+  }
+}
