@@ -430,9 +430,10 @@ RAM (1,280 words, two rows of 1,024-word macros) takes up to 7.4 ns from clock
 to data at the slow corner, so stage G is given entirely to the macro and ends
 at the wrapper's capture flops. Stage T is spent inside dj_codetab on the row select
 and the wire to the port register, about 4.1 ns in its first layout. Stage E
-starts from that register, whose port is in the flop class, so dj_enc has
-7.917 ns for the mask, the sums and the accumulator update, with no register of
-its own for the row. Every sum is a balanced XOR tree over the 71 engines. The
+starts from that register, whose port is in the field class (the register sits
+between the macros, far from the pins), so dj_enc has 6.917 ns for the mask, the
+sums and the accumulator update, with no register of its own for the row. Every
+sum is a balanced XOR tree over the 71 engines. The
 RAM is read in every cycle of a codeword, so in stage E of row ``t`` the port
 holds row ``t``. On row 0 the accumulators load the sum instead of adding to it,
 and in that cycle the previous codeword's accumulators move to the fix register.
@@ -596,7 +597,13 @@ violations between the clock net and the data pins beside the clock pin, so
 there the clock pin is placed first, in the middle of the bottom edge, with no
 other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
 of a twentieth of the core side, and at least 60 µm, between the pins and the
-nearest macro for the pin nets to reach the logic. Each macro keeps a halo of
+nearest macro for the pin nets to reach the logic. The macro placer does not keep the
+macros of dj_codetab inside that fence but sets them against the core edges,
+where the pin nets can cross them only on Metal5 and global routing congested
+over them. Its 28 macros are therefore placed by the flow in three columns in
+the middle of the core. The pins of a macro lie along one long side, so two
+macros are stacked with their pin sides facing a 100 µm channel, and
+neighbouring pairs meet back to back. Each macro keeps a halo of
 30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
@@ -689,7 +696,8 @@ flop   1.5 ns   a flop, or a multiplexer between flops (up to  7.917 ns
 logic  3.0 ns   a few gates after flops (up to 2.2 ns)         6.417 ns
 late   4.5 ns   deeper logic after flops (dj_part ``flip_o``)  4.917 ns
 field  2.5 ns   a flop beside a macro field (dj_llrin          6.917 ns
-                ``llr_rd_data_o``)
+                ``llr_rd_data_o``, dj_codetab ``gen_rd_data_o``
+                and ``dense_rd_data_o``)
 ====== ======== ============================================== ==================
 
 Where a path runs through a unit from an input to an output in the same cycle,
@@ -722,7 +730,11 @@ at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 flops one cycle after the last output beat. The LLR read data of dj_llrin
 leaves a flop too, but that flop sits beside the macro field of a die sized to 52 macros, far from
 the pins, so it has a class of its own with a deadline of 2.5 ns. The receiving
-flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period.
+flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period. The
+generator and dense-row port registers of dj_codetab sit in the channels between
+its macros, up to about 1.5 mm from the die edge, and are in the same class.
+After global routing of the 16-lane dj_enc, its generator row path took 4.8 ns
+from the port to the accumulator flops.
 
 The dj_synd ``sign_o`` deadline of 6.5 ns comes from layout. Its two XNOR
 levels from ``sign_i`` reach across the unit and took 1.76 ns after clock tree

@@ -85,7 +85,7 @@ set nets [subst {
   $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
   $flop  {dj_codetab code_o}  {dj_jobq code_i dj_llrin code_i dj_sched code_i dj_out code_i dj_enc code_i}
   $flop  {dj_codetab shift_rd_data_o}  {dj_part shift_i}
-  $flop  {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
+  $field {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
 
   $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
   $flop  {dj_regs stats_addr_o dj_regs stats_rd_o}  {dj_stats rd_addr_i dj_stats rd_en_i}
