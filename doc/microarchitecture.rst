@@ -603,7 +603,7 @@ where the pin nets can cross them only on Metal5 and global routing congested
 over them. Its 28 macros are therefore placed by the flow in three columns in
 the middle of the core. The pins of a macro lie along one long side, so two
 macros are stacked with their pin sides facing a 100 µm channel, and
-neighbouring pairs meet back to back. Each macro keeps a halo of
+neighbouring pairs meet back to back. Elsewhere each macro keeps a halo of
 30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
