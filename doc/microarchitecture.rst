@@ -674,7 +674,7 @@ Unit        Latency, slow Latency, fast Skew in the unit,
 =========== ============= ============= ==================
 dj_part     2.293 ns      1.464 ns      0.446 ns
 dj_regs     0.592 ns      0.271 ns      0.014 ns
-dj_codetab  3.710 ns      2.575 ns      1.515 ns
+dj_codetab  3.636 ns      2.602 ns      1.057 ns
 dj_jobq     0.903 ns      0.531 ns      0.057 ns
 dj_stats    0.709 ns      0.400 ns      0.142 ns
 dj_llrin    3.786 ns      2.377 ns      0.807 ns
