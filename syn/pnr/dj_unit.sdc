@@ -15,7 +15,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 set latencies {
   dj_part    {2.293 1.464}
   dj_regs    {0.592 0.271}
-  dj_codetab {3.710 2.575}
+  dj_codetab {3.636 2.602}
   dj_jobq    {0.804 0.438}
   dj_stats   {0.709 0.400}
   dj_llrin   {3.786 2.377}
@@ -85,7 +85,7 @@ set nets [subst {
   $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
   $flop  {dj_codetab code_o}  {dj_jobq code_i dj_llrin code_i dj_sched code_i dj_out code_i dj_enc code_i}
   $flop  {dj_codetab shift_rd_data_o}  {dj_part shift_i}
-  $flop  {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
+  $field {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
 
   $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
   $flop  {dj_regs stats_addr_o dj_regs stats_rd_o}  {dj_stats rd_addr_i dj_stats rd_en_i}
