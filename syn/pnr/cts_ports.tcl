@@ -6,12 +6,12 @@ source [file join [file dirname [info script]] reset.tcl]
 # figure, and hold repair leaves outputs of the flop class failing. Each flop behind such
 # an output gets a chain of small buffers in front of its clock pin, which splits its own
 # slack evenly between hold at the fast corner and setup at the slow corner.
-set port_clock_ports {hd_we_o hd_buf_o hd_col_o hd_data_o flip_slot_o flip_last_o x_valid_o x_slot_o x_full_o}
-set port_clock_cell sg13g2_buf_1
-set port_clock_hold 0.15
+set ::port_clock_ports {hd_we_o hd_buf_o hd_col_o hd_data_o flip_slot_o flip_last_o x_valid_o x_slot_o x_full_o}
+set ::port_clock_cell sg13g2_buf_1
+set ::port_clock_hold 0.15
 # clock shift of one stage, as measured after clock tree synthesis of dj_part
-set port_clock_fast 0.042
-set port_clock_slow 0.102
+set ::port_clock_fast 0.042
+set ::port_clock_slow 0.102
 
 proc port_clock_slack {pin delay scene {ports {}}} {
   if {[llength $ports] > 0} {
