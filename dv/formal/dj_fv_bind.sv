@@ -136,3 +136,47 @@ bind dj_llrin dj_fv_llrin #(
     .records       (u_records.entries_q),
     .record_rd     (u_records.rd_ptr_q)
 );
+
+`ifndef FORMAL
+// The decoder's binding reaches dj_codetab a cycle after the push, which is safe only while no
+// table request comes in the push cycle or the one after it.
+module dj_fv_bind_top #(
+    parameter int unsigned CODES  = 8,
+    parameter int unsigned SLOT_W = 3
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     sq_push,
+    input logic                     tab_req_valid,
+    input logic                     acquire,
+    input logic [       SLOT_W-1:0] acquire_code,
+    input logic                     acquire_bank,
+    input logic [        CODES-1:0] tab_valid,
+    input logic [        CODES-1:0] tab_active
+);
+
+  no_table_request_near_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_push |-> !tab_req_valid ##1 !tab_req_valid);
+
+  binding_on_active_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acquire |-> tab_valid[acquire_code] && tab_active[acquire_code] == acquire_bank);
+
+endmodule
+
+bind dj_ldpc dj_fv_bind_top #(
+    .CODES (CODES),
+    .SLOT_W(SLOT_W)
+) u_fv_bind_top (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .sq_push      (sq_push),
+    .tab_req_valid(tab_req_valid),
+    .acquire      (acquire),
+    .acquire_code (acquire_code),
+    .acquire_bank (acquire_bank),
+    .tab_valid    (tab_valid),
+    .tab_active   (tab_active)
+);
+`endif
