@@ -73,6 +73,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter dj_sched dj_synd dj_jobq,$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 endif
+# The dj_out macros are placed in two columns along the side edges, so the side pins are
+# kept off the spans in front of the macro pairs.
+ifeq ($(PNR_UNIT),dj_out)
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
+endif
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 export MACRO_PLACE_HALO = 30 30
 

@@ -1,3 +1,42 @@
+# The dj_out macros stand in two columns across the left and right edges, and their Metal3
+# blockage leaves a pin in front of a macro pair no way into the core but around the pair.
+# Those spans of both side edges take no pins, so the side pins enter the cell bands
+# between the pairs.
+if {$::env(DESIGN_NAME) eq "dj_out"} {
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+  set spans {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      set box [$inst getBBox]
+      lappend spans [list [expr {[$box yMin] / double($dbu) - $halo_y}] \
+        [expr {[$box yMax] / double($dbu) + $halo_y}]]
+    }
+  }
+
+  # merge the spans of each back-to-back pair
+  set merged {}
+  foreach span [lsort -real -index 0 $spans] {
+    lassign $span low high
+    if {[llength $merged] > 0 && $low <= [lindex $merged end 1]} {
+      lset merged end 1 [expr {max($high, [lindex $merged end 1])}]
+    } else {
+      lappend merged [list $low $high]
+    }
+  }
+
+  set excludes {}
+  foreach span $merged {
+    lassign $span low high
+    foreach edge {left right} {
+      lappend excludes -exclude [format "%s:%.2f-%.2f" $edge $low $high]
+    }
+  }
+  puts "dj_out pin exclusions $excludes"
+  set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] $excludes]
+  return
+}
+
 # clock pin alone in the middle of the bottom edge
 lassign [ord::get_die_area] x0 y0 x1 y1
 set pitch 0.42
