@@ -3,15 +3,12 @@
 # Those spans of both side edges take no pins, so the side pins enter the cell bands
 # between the pairs.
 if {$::env(DESIGN_NAME) eq "dj_out"} {
+  # the placement blockages are the macros with their halos
   set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
-  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
   set spans {}
-  foreach inst [[ord::get_db_block] getInsts] {
-    if {[[$inst getMaster] isBlock]} {
-      set box [$inst getBBox]
-      lappend spans [list [expr {[$box yMin] / double($dbu) - $halo_y}] \
-        [expr {[$box yMax] / double($dbu) + $halo_y}]]
-    }
+  foreach blockage [[ord::get_db_block] getBlockages] {
+    set box [$blockage getBBox]
+    lappend spans [list [expr {[$box yMin] / double($dbu)}] [expr {[$box yMax] / double($dbu)}]]
   }
 
   # merge the spans of each back-to-back pair
