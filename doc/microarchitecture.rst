@@ -599,6 +599,18 @@ of a twentieth of the core side, and at least 60 µm, between the pins and the
 nearest macro for the pin nets to reach the logic. Each macro keeps a halo of
 30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
+
+The dj_out macros are placed at fixed positions rather than by the macro placer.
+The pins of a macro lie along one long edge, and the placer set two macros
+with those edges facing each other across a channel of two halos, where no
+cell can be placed. The 680 pin nets of the pair then ran along the channel to
+its ends, and global routing overflowed there. The 12 macros are instead
+placed in two columns along the side edges, each a stack of three pairs set
+back to back, so that every pin edge faces a band of cells. The bands between
+the pairs are about 350 µm high, and the outer bands reach the die edge. A
+macro blocks Metal3, so no pin is placed on a side edge in front of a pair,
+and the side pins reach the logic through the bands.
+
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
 enter one capture register per queue, which takes the hold padding of the
 inputs, but each capture register reaches all 32 entries of its queue over a
