@@ -684,7 +684,7 @@ dj_jobq     0.903 ns      0.531 ns      0.057 ns
 dj_stats    0.709 ns      0.400 ns      0.142 ns
 dj_llrin    3.786 ns      2.377 ns      0.807 ns
 dj_enc      2.338 ns      1.332 ns      0.378 ns
-dj_out      2.793 ns      1.603 ns      0.533 ns
+dj_out      2.552 ns      1.522 ns      0.422 ns
 dj_synd     0.840 ns      0.403 ns      0.068 ns
 dj_sched    0.451 ns      0.227 ns      0.032 ns
 dj_mexch    1.756 ns      1.065 ns      0.276 ns
