@@ -638,6 +638,18 @@ macros are stacked with their pin sides facing a 100 µm channel, and
 neighbouring pairs meet back to back. Elsewhere each macro keeps a halo of
 30 µm. The supply pins of a macro are vertical Metal4 bars, which Metal5
 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to VDD.
+
+The dj_out macros are placed at fixed positions rather than by the macro placer.
+The pins of a macro lie along one long edge, and the placer set two macros
+with those edges facing each other across a channel of two halos, where no
+cell can be placed. The 680 pin nets of the pair then ran along the channel to
+its ends, and global routing overflowed there. The 12 macros are instead
+placed in two columns along the side edges, each a stack of three pairs set
+back to back, so that every pin edge faces a band of cells. The bands between
+the pairs are about 350 µm high, and the outer bands reach the die edge. A
+macro blocks Metal3, so no pin is placed on a side edge in front of a pair,
+and the side pins reach the logic through the bands.
+
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
 enter one capture register per queue, which takes the hold padding of the
 inputs. The library has no flop with a load enable, so every queue entry keeps
@@ -727,7 +739,7 @@ dj_jobq     0.804 ns      0.438 ns      0.081 ns
 dj_stats    0.709 ns      0.400 ns      0.142 ns
 dj_llrin    3.786 ns      2.377 ns      0.807 ns
 dj_enc      2.338 ns      1.332 ns      0.378 ns
-dj_out      2.087 ns      1.278 ns      0.358 ns
+dj_out      2.552 ns      1.522 ns      0.422 ns
 dj_synd     0.840 ns      0.403 ns      0.068 ns
 dj_sched    0.451 ns      0.227 ns      0.032 ns
 dj_mexch    1.756 ns      1.065 ns      0.276 ns
