@@ -87,8 +87,11 @@ module dj_codetab
   localparam int unsigned K_MAX = 8;
 
   dj_code_t              code_q           [CODES] [2];
+  dj_code_t              code_d           [CODES] [2];
   logic     [       1:0] bank_valid_q     [CODES];
+  logic     [       1:0] bank_valid_d     [CODES];
   logic     [ CODES-1:0] active_q;
+  logic     [ CODES-1:0] active_d;
   logic     [ REF_W-1:0] ref_q            [CODES] [2];
 
   // request decode
@@ -259,6 +262,18 @@ module dj_codetab
   end
 
   // bank state
+  always_comb begin
+    active_d = active_q;
+    bank_valid_d = bank_valid_q;
+    if (commit_flip) begin
+      active_d[req_code] = req_bank;
+      bank_valid_d[req_code][req_bank] = 1'b1;
+    end
+    if (write_any) begin
+      bank_valid_d[req_code][req_bank] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -267,16 +282,43 @@ module dj_codetab
       end
     end else begin
       if (commit_flip) begin
-        active_q[req_code] <= req_bank;
-        bank_valid_q[req_code][req_bank] <= 1'b1;
+        active_q <= active_d;
       end
-      if (write_any) begin
-        bank_valid_q[req_code][req_bank] <= 1'b0;
-      end
+      bank_valid_q <= bank_valid_d;
     end
   end
 
   // parameters; reset so that a commit of a partly written bank is deterministic
+  always_comb begin
+    code_d = code_q;
+    if (write_param) begin
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
+        code_d[req_code][req_bank].z  = tab_req_i.data[6:0];
+        code_d[req_code][req_bank].nb = tab_req_i.data[14:8];
+        code_d[req_code][req_bank].mb = tab_req_i.data[18:16];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_DECODE)) begin
+        code_d[req_code][req_bank].k_split      = tab_req_i.data[3:0];
+        code_d[req_code][req_bank].k_full       = tab_req_i.data[7:4];
+        code_d[req_code][req_bank].full_default = tab_req_i.data[8];
+        code_d[req_code][req_bank].llr_shift    = tab_req_i.data[14:12];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
+        code_d[req_code][req_bank].n_short = tab_req_i.data[12:0];
+        code_d[req_code][req_bank].n_punct = tab_req_i.data[22:16];
+      end
+      if (tab_req_i.index == TAB_INDEX_W'(PARAM_NFIX)) begin
+        code_d[req_code][req_bank].n_fix = tab_req_i.data[3:0];
+      end
+      for (int unsigned f = 0; f < NFIX_MAX; f++) begin
+        if (tab_req_i.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
+          code_d[req_code][req_bank].fpos[f].lane = tab_req_i.data[6:0];
+          code_d[req_code][req_bank].fpos[f].col  = tab_req_i.data[10:8];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < CODES; slot++) begin
@@ -284,39 +326,9 @@ module dj_codetab
         code_q[slot][1] <= '0;
       end
     end else if (write_param) begin
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
-        code_q[req_code][req_bank].z  <= tab_req_i.data[6:0];
-        code_q[req_code][req_bank].nb <= tab_req_i.data[14:8];
-        code_q[req_code][req_bank].mb <= tab_req_i.data[18:16];
-      end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_DECODE)) begin
-        code_q[req_code][req_bank].k_split      <= tab_req_i.data[3:0];
-        code_q[req_code][req_bank].k_full       <= tab_req_i.data[7:4];
-        code_q[req_code][req_bank].full_default <= tab_req_i.data[8];
-        code_q[req_code][req_bank].llr_shift    <= tab_req_i.data[14:12];
-      end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
-        code_q[req_code][req_bank].n_short <= tab_req_i.data[12:0];
-        code_q[req_code][req_bank].n_punct <= tab_req_i.data[22:16];
-      end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_NFIX)) begin
-        code_q[req_code][req_bank].n_fix <= tab_req_i.data[3:0];
-      end
-      for (int unsigned f = 0; f < NFIX_MAX; f++) begin
-        if (tab_req_i.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
-          code_q[req_code][req_bank].fpos[f].lane <= tab_req_i.data[6:0];
-          code_q[req_code][req_bank].fpos[f].col  <= tab_req_i.data[10:8];
-        end
-      end
+      code_q <= code_d;
     end
   end
-
-  assign code_o = code_q;
-  for (genvar slot = 0; slot < CODES; slot++) begin : g_status
-    assign valid_o[slot] = bank_valid_q[slot][active_q[slot]];
-    assign busy_o[slot]  = (ref_q[slot][!active_q[slot]] != '0);
-  end
-  assign active_o = active_q;
 
   // Bank references. Every source may hit the same counter in one cycle. The job binding and
   // the encoder release valid arrive late, so the counter and the early changes are added ahead
@@ -368,6 +380,53 @@ module dj_codetab
                                 input int unsigned slot, input int unsigned slot_bank);
     return valid && (32'(code) == slot) && (32'(bank) == slot_bank);
   endfunction
+
+  // Port registers. The outputs leave flops that drive nothing inside the unit, so that they can
+  // be placed at the pins. Each loads the next state of the registers behind its old output and
+  // therefore shows the same value in the same cycle. The internal copies of the parameters and
+  // the active bank load under an enable of their own to avoid synthesis merging them with these
+  // flops. Busy compares every counter candidate with zero ahead, so the late hits again only
+  // select.
+  (* keep *) logic ref_base_zero[CODES][2];
+  (* keep *) logic ref_inc_zero [CODES][2];
+  (* keep *) logic ref_dec_zero [CODES][2];
+  logic            ref_zero_d   [CODES][2];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        ref_base_zero[slot][bank] = (ref_base[slot][bank] == '0);
+        ref_inc_zero[slot][bank] = (ref_inc[slot][bank] == '0);
+        ref_dec_zero[slot][bank] = (ref_dec[slot][bank] == '0);
+        if (acquire_hit[slot][bank]) begin
+          ref_zero_d[slot][bank] = enc_release_hit[slot][bank] ? ref_base_zero[slot][bank]
+              : ref_inc_zero[slot][bank];
+        end else begin
+          ref_zero_d[slot][bank] = enc_release_hit[slot][bank] ? ref_dec_zero[slot][bank]
+              : ref_base_zero[slot][bank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_o <= '0;
+      valid_o  <= '0;
+      busy_o   <= '0;
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        code_o[slot][0] <= '0;
+        code_o[slot][1] <= '0;
+      end
+    end else begin
+      active_o <= active_d;
+      code_o   <= code_d;
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        valid_o[slot] <= bank_valid_d[slot][active_d[slot]];
+        busy_o[slot]  <= !ref_zero_d[slot][!active_d[slot]];
+      end
+    end
+  end
 
   // shift RAM
   logic [SHIFT_ADDR_W-1:0] shift_raddr;
@@ -603,6 +662,23 @@ module dj_codetab
   write_lands_before_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       shift_write_q || gen_write_q || dense_write_q |-> !commit_flip);
+
+  for (genvar slot = 0; slot < CODES; slot++) begin : g_port_checks
+    code_port_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        code_o[slot][0] == code_q[slot][0] && code_o[slot][1] == code_q[slot][1]);
+
+    valid_port_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_o[slot] == bank_valid_q[slot][active_q[slot]]);
+
+    busy_port_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        busy_o[slot] == (ref_q[slot][!active_q[slot]] != '0));
+  end
+
+  active_port_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_o == active_q);
 
   acquire_valid_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
