@@ -49,7 +49,10 @@ Code parameters
 dj_codetab keeps every bank's parameters in flops and drives all of them on
 ``code_o[slot][bank]``. A bank bound to a job cannot be written, so every unit
 reads a job's parameters from ``code_o`` with the job's slot and bank and may
-register what it needs when the job starts. Shifts live in a two-port RAM with
+register what it needs when the job starts. ``code_o``, ``valid_o``,
+``active_o`` and ``busy_o`` leave port registers that drive nothing else inside
+the unit, so they can be placed at the pins. Each is loaded with the next state of
+the internal registers it copies and shows their value in the same cycle. Shifts live in a two-port RAM with
 one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
 column slot. The row is read in stage I and is available in stage F.
 
