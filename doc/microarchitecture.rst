@@ -52,9 +52,9 @@ reads a job's parameters from ``code_o`` with the job's slot and bank and may
 register what it needs when the job starts. ``code_o``, ``valid_o``,
 ``active_o`` and ``busy_o`` leave port registers that drive nothing else inside
 the unit, so they can be placed at the pins. Each is loaded with the next state of
-the internal registers it copies and shows their value in the same cycle. Shifts live in a two-port RAM with
-one row per (slot, bank, column slot) holding the ``P x 6`` shifts of that
-column slot. The row is read in stage I and is available in stage F.
+the internal registers it copies and shows their value in the same cycle.
+Shifts live in a two-port RAM with one row per (slot, bank, column slot) holding
+the ``P x 6`` shifts of that column slot. The row is read in stage I and is available in stage F.
 
 The generator and dense-row RAMs are read only by the encoder, and their rows
 are registered once more at the dj_codetab port (432 and 480 flops in the
