@@ -214,70 +214,71 @@ and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
 The present RTL sends every port that missed in earlier attempts from a flop:
 the statistics read address and enable of dj_regs, the error events and bank
-release of dj_enc, and the bank release and the other end-of-job posts of
-dj_out. dj_jobq captures its pushes in one register per queue, dj_codetab
-checks a commit over three cycles and updates its bank reference counts from
-precomputed values, and the dj_llrin read data has a deadline class of its
-own. The clock pin of dj_sched, dj_synd and dj_jobq is placed alone, because the
-router left two spacing violations between the clock net and the data pins
-beside it.
+release of dj_enc, the bank release and the other end-of-job posts of dj_out,
+the bank binding and reject of dj_jobq (loaded one cycle after the push from
+its capture register), and the code parameters, active bank, valid flags and
+busy flag of dj_codetab (port registers loaded from the next state). dj_jobq
+captures its pushes in one register per queue, dj_codetab checks a commit over
+three cycles and updates its bank reference counts from precomputed values,
+and the dj_llrin read data has a deadline class of its own. The clock pin of
+dj_sched, dj_synd and dj_jobq is placed alone, because the router left two
+spacing violations between the clock net and the data pins beside it. The
+macros of dj_codetab and dj_out are placed in fixed columns, and dj_part gives
+the flops behind its flop-class outputs a later clock from a buffer chain
+ahead of hold repair.
 
-The latest attempt started six units at once from the present RTL and flow,
-and the rest as their RTL changes landed. The large units did not reach the
-end of detailed routing within the time of the attempt and were stopped, so
-they have no result. Their figures after global routing use estimated wiring
-and come from the flow's repair at that stage. Setup is the worst slack at the
-slow corner, hold the worst at the fast corner.
+The rows below come from finished runs of `make pnr` (one unit each, through
+`syn/pnr/pnr.sh`), each at the commit named. A row from an earlier commit
+stands because the unit's RTL and the constraints it reads are unchanged from
+that commit to the present one. The large units were started together on an
+otherwise idle machine, six at once, and stopped after about 100 minutes, in
+detailed routing, to give the machine to the CI check; stopped runs have no result, and
+their stage is given only to show how far they came. Setup is the worst slack
+at the slow corner, hold the worst at the fast corner.
 
-| Unit | Size | Stage reached | Setup, slow | Hold, fast |
-| --- | --- | --- | --- | --- |
-| dj_regs | shipped | finished: 793 cells, routed, no router violation, PASS | +0.1258 ns | +0.1349 ns (recovery +3.9441 ns, removal +0.2549 ns) |
-| dj_sched | shipped | finished: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns (recovery +0.8735 ns, removal +0.4098 ns) |
-| dj_jobq | shipped | finished: 9,031 cells, routed, no router violation, FAIL (hold repaired to 0.1 ns) | -0.0976 ns from `push_i` to `acquire_o` | -0.0523 ns from `u_cq.count_o[3]$_DFFE_PN0P_/Q` to `cq_count_o[3]` (recovery +4.5086 ns, removal +0.3782 ns) |
-| dj_stats | shipped | not run on the present constraints (its statistics inputs now arrive from flops); the previous attempt finished and passed with later input budgets: 5,981 cells, routed, no router violation | +0.2459 ns | +0.0206 ns |
-| dj_synd | shipped | stopped at the end of detailed routing with 2 Metal3 spacing violations between `clk_i` and the pins beside it, before the clock pin was placed alone | | |
-| dj_part | 10 lanes | detailed routing, stopped in its second iteration | +0.059 ns after global routing | -0.071 ns at `hd_we_o` after global routing |
-| dj_mexch | 24 lanes | detailed routing, stopped in its third iteration | +0.007 ns after global routing | +0.044 ns after global routing |
-| dj_llrin | shipped | detailed routing, stopped in its first iteration | -0.061 ns at `llr_rd_data_o[1467]` after global routing | +0.200 ns after global routing |
-| dj_enc | 16 lanes | detailed routing, stopped in its first iteration | -0.148 ns at the enable of the clock gate `u_core.u_i_word_gate` after global routing | +0.149 ns after global routing |
-| dj_codetab | shipped | global routing, stopped while it removed overflow | -0.49 ns after clock tree synthesis, from the `gen_rd_data_o` port register to its pin; recovery -0.46 ns at the `code_o` flops | -0.16 ns at the reference counters from `acquire_code_i` after clock tree synthesis |
-| dj_out | shipped | not started in this attempt, its RTL changes landed last | | |
+| Unit | Size | Commit | Result | Setup, slow | Hold, fast |
+| --- | --- | --- | --- | --- | --- |
+| dj_regs | shipped | 7eff04a | finished in 19 min: routed, no router violation, PASS | +0.1214 ns | +0.1341 ns |
+| dj_sched | shipped | 16267cd | finished: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns |
+| dj_stats | shipped | 7eff04a | finished in 40 min: routed, no router violation, PASS | +0.2471 ns | +0.0187 ns |
+| dj_synd | shipped | c00610d | finished in 77 min: 6,274 cells, routed, no router violation, PASS | +0.0123 ns | +0.1268 ns (recovery +4.6599 ns, removal +0.2650 ns) |
+| dj_jobq | shipped | 7eff04a | finished: routed, no router violation, FAIL (hold repaired to 0.1 ns) | +0.3438 ns | -0.0081 ns at `reject_o`, driven from a flop |
+| dj_out | shipped | c00610d | finished in 89 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.5018 ns | -0.3021 ns from the `u_pack.beat_data_o[69]` flop to `m_out_o[118]` (recovery +0.2250 ns, removal +1.0639 ns) |
+| dj_codetab | shipped | c00610d | stopped by the flow in clock tree synthesis after 10 min: hold repair reached its buffer limit after 7,438 buffers, FAIL | -1.855 ns (recovery at the reset pins of the `code_q` port register) after repair | -1.332 ns at the generator macros' data inputs before repair, -0.241 ns at `code_o[221]` when repair stopped |
+| dj_part | 10 lanes | c00610d | stopped in detailed routing (second iteration, 47,990 violations) | +0.06 ns after global routing | |
+| dj_mexch | 24 lanes | c00610d | stopped in detailed routing (third iteration, 22,398 violations) | +0.01 ns after global routing | |
+| dj_enc | 16 lanes | c00610d | stopped in detailed routing (first iteration, 67,883 violations) | -0.05 ns after global routing | |
+| dj_llrin | shipped | c00610d | stopped in detailed routing (first iteration, 37,543 violations) | -0.92 ns after global routing | |
 
-dj_regs and dj_sched pass. The clock tree tool balances the trees behind the
-clock gates by inserting delay buffers, and the latency figures of dj_part and
-dj_mexch were taken again from those trees, after which dj_mexch meets hold
-after global routing. dj_part still misses hold at its flop-class outputs,
-because its ungated register tree reaches those flops about 0.4 ns before its
-latest clock pin at the fast corner, and the delay that hold repair would add at the fast corner costs
-about twice as much at the slow corner, where the flop class leaves no room
-for it. In dj_codetab the commit check is no longer among the failing paths,
-but the clock tree reaches the 28 macros at about 2.6 ns and the flops at up
-to 3.9 ns at the slow corner. That skew, the port register of the generator
-read data far from its pins on a die 3.4 mm across, and global routing
-congestion at 50 % fill remain.
+dj_regs, dj_sched, dj_stats and dj_synd pass. dj_out and dj_jobq finish with
+every net routed and no router violation but miss hold at a port driven from
+a flop. In dj_codetab hold before repair is -1.332 ns at the generator macros'
+data inputs, and repair needs more buffers than the flow may add; recovery at
+the reset pins of its new port register is -1.855 ns after setup repair. The
+clock arrival times of this run were not read out. The figures
+after global routing use estimated wiring and come from the flow's repair at
+that stage; the hold figures of that stage were not read out.
 
 ## Known issues
 
-- `make pnr` does not pass (layout table above). dj_regs and dj_sched pass.
-  dj_jobq finished and misses setup by 0.098 ns on the path from the
-  submission push through the bank binding to `acquire_o`, and hold by
-  0.052 ns at `cq_count_o`, driven from a flop. It has now missed in three
-  finished attempts. dj_synd, dj_part, dj_mexch, dj_llrin, dj_enc, dj_codetab,
-  dj_out and dj_stats have no finished run on the present RTL and constraints,
-  because the large units did not finish detailed routing within the attempt
-  and the small ones were rerun after fixes. After global routing dj_part misses hold by 0.071 ns
-  at a flop-class output driven from its early ungated clock tree, dj_llrin
-  misses setup by 0.061 ns at its read data pins and dj_enc by 0.148 ns at a
-  clock gate enable. dj_codetab keeps a skew of about 1.3 ns between its macro
-  and flop clock pins, misses setup by 0.49 ns from its generator read port
-  register to the pins and recovery by 0.46 ns after clock tree synthesis, and
-  congests global routing at 50 % fill. dj_jobq is repaired to 0.1 ns of hold,
-  not the shared 0.2 ns, because repair to 0.2 ns stops the flow at its buffer
-  limit on the paths from the capture registers into the queue entries.
-- `make synth` and `make gate` have not run on the port registers added for
-  the latest layout attempt. The synthesis and gate-level figures above come
-  from the RTL before them. `make elab` of the shipped build passes on the
-  present RTL (272,281 cells).
+- `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats
+  and dj_synd pass. dj_jobq misses hold by 0.0081 ns at `reject_o`, a port
+  driven from a flop, in its fourth finished attempt; it is repaired to 0.1 ns
+  of hold, not the shared 0.2 ns, because repair to 0.2 ns stops the flow at
+  its buffer limit on the hold loops of its queue entries. dj_out misses hold
+  by 0.302 ns from its output beat register to `m_out_o` in its first finished
+  run on the present arrangement. dj_codetab stops in clock tree synthesis at
+  the hold buffer limit, with hold -1.332 ns at its macro data inputs before
+  repair and recovery -1.855 ns at its port register. dj_part, dj_mexch,
+  dj_enc and dj_llrin have no finished run: each was still in detailed routing
+  after about 100 minutes, with tens of thousands of violations left, when it
+  was stopped for the CI check; a run at a smaller lane count, or with the
+  machine to itself for longer, has not been made.
+- `make synth` and `make gate` have not run on the port registers and
+  flop-driven enables added in dj_regs, dj_enc, dj_out, dj_jobq and
+  dj_codetab for the latest two layout attempts. The synthesis and
+  gate-level figures above come from the RTL before them. `make elab` of the
+  shipped build passes on the present RTL.
 - The 2-core CI wall time (107 min 26 s, close to its limit of 120 minutes)
   was taken on a loaded machine and on an older tree. No figure on an idle
   2-core machine exists.
