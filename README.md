@@ -227,8 +227,9 @@ macros of dj_codetab and dj_out are placed in fixed columns, and dj_part gives
 the flops behind its flop-class outputs a later clock from a buffer chain
 ahead of hold repair.
 
-The rows below come from finished runs of `make pnr` (one unit each, through
-`syn/pnr/pnr.sh`), each at the commit named. A row from an earlier commit
+The rows below come from runs of `make pnr` (one unit each, through
+`syn/pnr/pnr.sh`), each at the commit named; the result column says whether
+the run finished, was stopped by the flow, or was stopped. A row from an earlier commit
 stands because the unit's RTL and the constraints it reads are unchanged from
 that commit to the present one. The large units were started together on an
 otherwise idle machine, six at once, and stopped after about 100 minutes, in
