@@ -10,6 +10,8 @@ package dj_pnr_pkg;
     return cfg;
   endfunction
 
+  localparam dj_cfg_t DJ_CFG_L4  = shipped_with_lanes(4);
+  localparam dj_cfg_t DJ_CFG_L8  = shipped_with_lanes(8);
   localparam dj_cfg_t DJ_CFG_L10 = shipped_with_lanes(10);
   localparam dj_cfg_t DJ_CFG_L16 = shipped_with_lanes(16);
   localparam dj_cfg_t DJ_CFG_L20 = shipped_with_lanes(20);

@@ -8,19 +8,21 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 export TMPDIR=/tmp
 
-# units in order of value, each with its CFG from dj_pnr_pkg when past 40,000 cells
+# units in order of value, each with its CFG from dj_pnr_pkg where the shipped size cannot
+# finish in about three hours (dj_part at 10 lanes, dj_enc at 16, dj_mexch at 24 and dj_llrin
+# at 80 were still in detailed routing after 100 minutes)
 all_units=(
-  dj_part:DJ_CFG_L10
+  dj_part:DJ_CFG_L4
   dj_regs
   dj_codetab
   dj_jobq
   dj_stats
-  dj_llrin
-  dj_enc:DJ_CFG_L16
+  dj_llrin:DJ_CFG_L20
+  dj_enc:DJ_CFG_L8
   dj_out
   dj_synd
   dj_sched
-  dj_mexch:DJ_CFG_L24
+  dj_mexch:DJ_CFG_L8
 )
 
 cores=${PNR_CORES:-2}
