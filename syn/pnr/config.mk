@@ -10,6 +10,7 @@ export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell sed -e 's/\#.*//' $(PNR_
 export SDC_FILE = $(PNR_DIR)/dj_unit.sdc
 
 # a reduced build names its CFG in dj_pnr_pkg
+export PNR_CFG
 ifneq ($(PNR_CFG),)
 export VERILOG_TOP_PARAMS = CFG dj_pnr_pkg::$(PNR_CFG)
 endif

@@ -24,11 +24,18 @@ set latencies {
   dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
   dj_mexch   {1.756 1.065}
+  dj_part:DJ_CFG_L4   {1.570 0.913}
+  dj_mexch:DJ_CFG_L8  {1.229 0.679}
 }
-if {![dict exists $latencies $unit]} {
-  error "no clock latency for $unit"
+# a reduced build has a tree of its own, so its figure is keyed by unit and CFG
+set key $unit
+if {[info exists ::env(PNR_CFG)] && $::env(PNR_CFG) ne ""} {
+  set key $unit:$::env(PNR_CFG)
 }
-lassign [dict get $latencies $unit] latency_slow latency_fast
+if {![dict exists $latencies $key]} {
+  error "no clock latency for $key"
+}
+lassign [dict get $latencies $key] latency_slow latency_fast
 
 create_clock -name clk -period $clk_period $clk_port
 create_clock -name clk_io -period $clk_period
