@@ -26,6 +26,8 @@ set latencies {
   dj_mexch   {1.756 1.065}
   dj_part:DJ_CFG_L4   {1.570 0.913}
   dj_mexch:DJ_CFG_L8  {1.229 0.679}
+  dj_enc:DJ_CFG_L8    {1.836 1.045}
+  dj_llrin:DJ_CFG_L20 {2.172 1.289}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG
 set key $unit
