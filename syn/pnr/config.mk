@@ -68,10 +68,10 @@ export PDN_TCL = $(PNR_DIR)/pdn.tcl
 # The exchange units carry more pins than every second track of the die edges can take
 # (6,347 on the 24-lane dj_mexch), so pins may sit on every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-# dj_sched, dj_synd and dj_jobq have a pin on nearly every track of their edges, and the
+# dj_sched, dj_synd, dj_jobq and dj_mexch have a pin on nearly every track of their edges, and the
 # router left two Metal spacing violations between the clock net and the data pins beside
 # the clock pin, so the clock pin is placed first with no other pin within 5 um of it.
-ifneq ($(filter dj_sched dj_synd dj_jobq,$(PNR_UNIT)),)
+ifneq ($(filter dj_sched dj_synd dj_jobq dj_mexch,$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 endif
 # The dj_out macros are placed in two columns along the side edges, so the side pins are
@@ -95,9 +95,10 @@ endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
-# The register tree of dj_part runs ahead of its gated trees at the fast corner, so the
-# flops behind its flop-class outputs get a later clock ahead of hold repair.
-ifeq ($(PNR_UNIT),dj_part)
+# The register tree of dj_part runs ahead of its gated trees at the fast corner, and the
+# output flops of dj_mexch ahead of its latest flops, so the flops behind their flop-class
+# outputs get a later clock ahead of hold repair.
+ifneq ($(filter dj_part dj_mexch,$(PNR_UNIT)),)
 export PRE_CTS_TCL = $(PNR_DIR)/cts_ports.tcl
 endif
 export POST_CTS_TCL = $(PNR_DIR)/latency.tcl

@@ -6,7 +6,12 @@ source [file join [file dirname [info script]] reset.tcl]
 # figure, and hold repair leaves outputs of the flop class failing. Each flop behind such
 # an output gets a chain of small buffers in front of its clock pin, which splits its own
 # slack evenly between hold at the fast corner and setup at the slow corner.
-set ::port_clock_ports {hd_we_o hd_buf_o hd_col_o hd_data_o flip_slot_o flip_last_o x_valid_o x_slot_o x_full_o}
+# dj_mexch sends its minima from flops placed by their inputs, up to 0.34 ns ahead of the
+# latest flop of its tree at the fast corner, and routing took 0.18 ns more hold from them
+set ::port_clock_ports [dict get {
+  dj_part  {hd_we_o hd_buf_o hd_col_o hd_data_o flip_slot_o flip_last_o x_valid_o x_slot_o x_full_o}
+  dj_mexch {min1_o min2_o owner_o}
+} $::env(DESIGN_NAME)]
 set ::port_clock_cell sg13g2_buf_1
 set ::port_clock_hold 0.15
 # clock shift of one stage, as measured after clock tree synthesis of dj_part

@@ -25,7 +25,7 @@ set latencies {
   dj_sched   {0.451 0.227}
   dj_mexch   {1.756 1.065}
   dj_part:DJ_CFG_L4   {1.570 0.913}
-  dj_mexch:DJ_CFG_L8  {1.229 0.679}
+  dj_mexch:DJ_CFG_L8  {1.335 0.782}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
   dj_llrin:DJ_CFG_L20 {2.172 1.289}
 }
