@@ -27,6 +27,17 @@ foreach corner {slow fast} {
 }
 close $channel
 
+# insertion delay of the routed tree, from which a later run may take its latency figure
+set latency_file $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency_file w]
+foreach corner {slow fast} {
+  set channel [open $latency_file a]
+  puts $channel "corner $corner"
+  close $channel
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 3 \
+    >> $latency_file
+}
+
 # failing paths in full, for the timing cases
 report_checks -path_delay max -corner slow -slack_max 0 -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_setup_slow.rpt
