@@ -31,6 +31,7 @@ set latencies {
   dj_mexch:DJ_CFG_L8  {1.134 0.502}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
   dj_llrin:DJ_CFG_L20 {2.172 1.289}
+  dj_llrin:DJ_CFG_L24 {2.275 1.375}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG
 set key $unit
