@@ -586,26 +586,31 @@ The block is laid out unit by unit with the stock OpenROAD flow for IHP SG13G2
 are placed and routed too: dj_part with its rotate networks, dj_vnu, dj_agen and
 dj_cnu, and dj_enc with dj_enc_in, dj_enc_core and dj_enc_out. The FIFO, RAM
 wrappers, clock gate and reset synchronizer are laid out inside the units that
-use them. A unit is run at the shipped size unless it synthesizes to more than
-40,000 cells, in which case it is run with fewer lanes and every other field of
-the build at its shipped value.
+use them. A unit is run at the shipped size unless its layout cannot finish in
+about three hours, in which case it is run with fewer lanes and every other
+field of the build at its shipped value. At 10, 16 and 24 lanes the partition,
+the encoder and dj_mexch were still in detailed routing after 100 minutes, and
+so was dj_llrin at the shipped size. dj_llrin at 20 lanes stops the global
+router of the installed OpenROAD with a heap underflow during the incremental
+routing of the repair step, a known fault of that router, and at 16 lanes the
+macro placer finds no arrangement of its macros.
 
-=========== ===== ============== =============== ====================================
-Unit        Lanes Synthesized    Placed          Shipped size (whole-block synthesis)
-=========== ===== ============== =============== ====================================
-dj_part     10    87,046 cells   46,509 cells    295,529 cells, 15 SRAM macros
-dj_enc      16    86,368 cells   46,561 cells    124,040 cells, 3 SRAM macros
-dj_mexch    24    40,040 cells   32,488 cells    94,524 cells
-=========== ===== ============== =============== ====================================
+=========== ===== ================= ==========================================
+Unit        Lanes Synthesized       Shipped size (whole-block synthesis)
+=========== ===== ================= ==========================================
+dj_part     4     17,339 cells      303,042 cells, 15 SRAM macros
+dj_enc      8     32,074 cells      127,415 cells, 3 SRAM macros
+dj_mexch    8     12,366 cells      94,547 cells
+dj_llrin    24    33,097 cells,     30,775 cells, 52 SRAM macros
+                  16 SRAM macros
+=========== ===== ================= ==========================================
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
-buffer of the netlist before placement (47,226 in the 10-lane dj_part), so that
-repair buffers only the nets that need it. The dj_enc and dj_mexch counts are
-from the RTL before the RAM read latency change and have not been taken again.
-Note that a RAM wrapper keeps an array of 4,096 bits or fewer in flops, so the
-10-lane partition and the 16-lane encoder contain no SRAM macro. The macro
-floorplan is exercised by dj_codetab (28 macros), dj_llrin and dj_out (12
-macros), which run at the shipped size.
+buffer of the netlist before placement, so that repair buffers only the nets
+that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
+flops, so the reduced partition and encoder contain no SRAM macro. The macro
+floorplan is exercised by dj_codetab (28 macros) and dj_out (12 macros) at the
+shipped size and by dj_llrin with 16.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
@@ -715,8 +720,22 @@ required time of a path to an output. One source latency applies at both
 corners, so the slow figure is set, and every minimum delay is moved by the
 difference between the slow and the fast figure, which references hold to the
 fast tree. A figure is taken from a run to the clock tree result, without the
-timing repair of that step, with the floorplan of the full run. The constraint
-file stops the flow on a unit without a figure.
+timing repair of that step, with the floorplan of the full run. A reduced build
+has a tree of its own, so its figure is kept apart and named by its build.
+
+The routed tree is faster than the estimate of the clock tree step. In the
+8-lane dj_mexch its largest latency fell from 1.335 ns to 1.134 ns at the slow
+corner and from 0.782 ns to 0.502 ns at the fast corner, while its earliest
+flops moved less. Outputs launched from flops then failed hold by up to 0.14 ns
+against a virtual clock at the estimate, after repair had met its margin, and
+the same outputs passed when the routed design was timed against its own routed
+figure. The final report therefore writes the routed latencies
+(``6_clock_latency.rpt``), and the reduced dj_part and dj_mexch take their
+figure from the routed tree of an earlier run with the same floorplan. The
+figure of dj_part then includes the flops behind its clock chains, which the
+routed tree reaches last at the slow corner. The other units keep the figure of
+the clock tree step. The constraint file stops the flow on a unit without a
+figure.
 
 In dj_part the latency balancer evens out the register tree against the
 latest gated trees at the slow corner with a chain of clock buffers at the

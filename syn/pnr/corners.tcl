@@ -38,6 +38,23 @@ foreach corner {slow fast} {
     >> $latency_file
 }
 
+# the same without the clock chains of the port flops, which the unit's figure leaves out
+set chains [get_nets -quiet port_clock_net_*]
+if {[llength $chains] > 0} {
+  set chains [get_cells -of_objects [get_pins -of_objects $chains -filter "direction==output"]]
+  set_disable_timing $chains
+  set latency_file $::env(REPORTS_DIR)/6_clock_latency_tree.rpt
+  close [open $latency_file w]
+  foreach corner {slow fast} {
+    set channel [open $latency_file a]
+    puts $channel "corner $corner"
+    close $channel
+    report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 3 \
+      >> $latency_file
+  }
+  unset_disable_timing $chains
+}
+
 # failing paths in full, for the timing cases
 report_checks -path_delay max -corner slow -slack_max 0 -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_setup_slow.rpt

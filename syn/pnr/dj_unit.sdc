@@ -11,10 +11,11 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # Every port budget therefore counts from a virtual clock that reaches the port when this
 # unit's own tree reaches its flops. Each figure is the largest latency to a flop or macro
 # clock pin at the slow and at the fast corner, taken with the same floorplan as the full
-# run. The shipped-size figures come from the tree after clock tree synthesis (flow report
+# run. Most figures come from the tree after clock tree synthesis (flow report
 # 4_clock_latency.rpt). The routed tree runs up to 0.28 ns faster at the fast corner than
 # that estimate, which failed hold at outputs launched from flops, so the reduced dj_part
-# and dj_mexch take theirs from the routed tree of an earlier run (6_clock_latency.rpt).
+# and dj_mexch take theirs from the routed tree of an earlier run (6_clock_latency.rpt,
+# and for dj_part 6_clock_latency_tree.rpt, without its port clock chains).
 set latencies {
   dj_part    {2.293 1.464}
   dj_regs    {0.592 0.271}
@@ -27,7 +28,7 @@ set latencies {
   dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
   dj_mexch   {1.756 1.065}
-  dj_part:DJ_CFG_L4   {1.911 0.825}
+  dj_part:DJ_CFG_L4   {1.262 0.563}
   dj_mexch:DJ_CFG_L8  {1.134 0.502}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
   dj_llrin:DJ_CFG_L20 {2.172 1.289}
