@@ -732,9 +732,9 @@ the same outputs passed when the routed design was timed against its own routed
 figure. The final report therefore writes the routed latencies
 (``6_clock_latency.rpt``), and the reduced dj_part and dj_mexch take their
 figure from the routed tree of an earlier run with the same floorplan. The
-figure of dj_part then includes the flops behind its clock chains, which the
-routed tree reaches last at the slow corner. The other units keep the figure of
-the clock tree step. The constraint file stops the flow on a unit without a
+figure of dj_part leaves out the flops behind its clock chains, as below, and
+the final report writes that figure too (``6_clock_latency_tree.rpt``). The
+other units keep the figure of the clock tree step. The constraint file stops the flow on a unit without a
 figure.
 
 In dj_part the latency balancer evens out the register tree against the
