@@ -632,7 +632,8 @@ dj_out      12     1.16 mm²       0.17 mm²
 
 The other units contain no macro at the sizes they are laid out at. The pins may sit on every track of all four edges, because the exchange
 units have more pins than every second track can take (6,347 on the 24-lane
-dj_mexch). In dj_sched, dj_synd and dj_jobq the router then left two spacing
+dj_mexch). In dj_sched, dj_synd, dj_jobq and the 8-lane dj_mexch the router
+then left two spacing
 violations between the clock net and the data pins beside the clock pin, so
 there the clock pin is placed first, in the middle of the bottom edge, with no
 other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
@@ -727,8 +728,8 @@ The routed tree is faster than the estimate of the clock tree step. In the
 8-lane dj_mexch its largest latency fell from 1.335 ns to 1.134 ns at the slow
 corner and from 0.782 ns to 0.502 ns at the fast corner, while its earliest
 flops moved less. Outputs launched from flops then failed hold by up to 0.14 ns
-against a virtual clock at the estimate, after repair had met its margin, and
-the same outputs passed when the routed design was timed against its own routed
+against a virtual clock at the estimate after hold repair, and the same
+outputs passed when the routed design was timed against its own routed
 figure. The final report therefore writes the routed latencies
 (``6_clock_latency.rpt``), and the reduced dj_part and dj_mexch take their
 figure from the routed tree of an earlier run with the same floorplan. The
@@ -748,7 +749,10 @@ dj_part gets a chain of small clock buffers at its clock pin, as many as its
 hold needs up to 0.15 ns and no more than an even split of its own setup and
 hold slack allows (hook ``cts_ports.tcl``). The unit's figure is that of the
 tree before the chains (report ``4_clock_latency_tree.rpt``), because a
-delayed port register is no flop of the unit's own tree.
+delayed port register is no flop of the unit's own tree. dj_mexch sends its
+minima and owner flags from flops placed by their inputs, up to 0.34 ns ahead
+of its latest flop at the fast corner, so the same hook gives those flops their
+chains.
 
 =========== ============= ============= ==================
 Unit        Latency, slow Latency, fast Skew in the unit,
