@@ -99,5 +99,11 @@ export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
 ifeq ($(PNR_UNIT),dj_part)
 export PRE_CTS_TCL = $(PNR_DIR)/cts_ports.tcl
 endif
+# Hold to the dj_out ports is repaired with a wider target, because its extracted tree
+# runs well ahead of the estimate that repair sees.
+ifeq ($(PNR_UNIT),dj_out)
+export PRE_CTS_TCL = $(PNR_DIR)/dj_out_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/dj_out_hold.tcl
+endif
 export POST_CTS_TCL = $(PNR_DIR)/latency.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl

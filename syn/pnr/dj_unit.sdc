@@ -20,7 +20,7 @@ set latencies {
   dj_stats   {0.709 0.400}
   dj_llrin   {3.786 2.377}
   dj_enc     {2.338 1.332}
-  dj_out     {2.552 1.522}
+  dj_out     {2.628 1.529}
   dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
   dj_mexch   {1.756 1.065}
