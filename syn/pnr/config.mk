@@ -99,5 +99,13 @@ export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
 ifeq ($(PNR_UNIT),dj_part)
 export PRE_CTS_TCL = $(PNR_DIR)/cts_ports.tcl
 endif
+# The clock tree drove the 28 macros of dj_codetab in clusters of four up to 1.5 mm across.
+# Pairs within 300 um shorten the wire from each leaf buffer to its macros. The hook replaces the reset chains of placement repair by a tree and delays the
+# early branches of the register tree.
+ifeq ($(PNR_UNIT),dj_codetab)
+export PRE_CTS_TCL = $(PNR_DIR)/codetab_cts.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+  -macro_clustering_max_diameter 300
+endif
 export POST_CTS_TCL = $(PNR_DIR)/latency.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl

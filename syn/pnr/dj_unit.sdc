@@ -15,7 +15,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 set latencies {
   dj_part    {2.293 1.464}
   dj_regs    {0.592 0.271}
-  dj_codetab {3.636 2.602}
+  dj_codetab {4.924 2.839}
   dj_jobq    {0.804 0.438}
   dj_stats   {0.709 0.400}
   dj_llrin   {3.786 2.377}
