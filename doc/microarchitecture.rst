@@ -730,7 +730,9 @@ corner and from 0.782 ns to 0.502 ns at the fast corner, while its earliest
 flops moved less. Outputs launched from flops then failed hold by up to 0.14 ns
 against a virtual clock at the estimate after hold repair, and the same
 outputs passed when the routed design was timed against its own routed
-figure. The final report therefore writes the routed latencies
+figure. In dj_out the routed tree is 0.62 ns faster at the fast corner than
+the estimate (0.941 ns against 1.559 ns), which the wider hold target of its
+repair (hook ``dj_out_hold.tcl``, 0.5 ns past the margin) does not cover. The final report therefore writes the routed latencies
 (``6_clock_latency.rpt``), and the reduced dj_part and dj_mexch take their
 figure from the routed tree of an earlier run with the same floorplan. The
 figure of dj_part leaves out the flops behind its clock chains, as below, and
@@ -754,22 +756,21 @@ minima and owner flags from flops placed by their inputs, up to 0.34 ns ahead
 of its latest flop at the fast corner, so the same hook gives those flops their
 chains.
 
-=========== ============= ============= ==================
-Unit        Latency, slow Latency, fast Skew in the unit,
-                                        slow
-=========== ============= ============= ==================
-dj_part     2.293 ns      1.464 ns      0.446 ns
-dj_regs     0.592 ns      0.271 ns      0.014 ns
-dj_codetab  3.636 ns      2.602 ns      1.057 ns
-dj_jobq     0.804 ns      0.438 ns      0.081 ns
-dj_stats    0.709 ns      0.400 ns      0.142 ns
-dj_llrin    3.786 ns      2.377 ns      0.807 ns
-dj_enc      2.338 ns      1.332 ns      0.378 ns
-dj_out      2.552 ns      1.522 ns      0.422 ns
-dj_synd     0.840 ns      0.403 ns      0.068 ns
-dj_sched    0.451 ns      0.227 ns      0.032 ns
-dj_mexch    1.756 ns      1.065 ns      0.276 ns
-=========== ============= ============= ==================
+=========== ======== ============= ============= ==============================
+Unit        Build    Latency, slow Latency, fast Taken from
+=========== ======== ============= ============= ==============================
+dj_part     4 lanes  1.262 ns      0.563 ns      routed tree, without chains
+dj_regs     shipped  0.592 ns      0.271 ns      clock tree step
+dj_codetab  shipped  4.924 ns      2.839 ns      clock tree step
+dj_jobq     shipped  0.804 ns      0.438 ns      clock tree step
+dj_stats    shipped  0.709 ns      0.400 ns      clock tree step
+dj_llrin    24 lanes 2.275 ns      1.375 ns      clock tree step
+dj_enc      8 lanes  1.836 ns      1.045 ns      clock tree step
+dj_out      shipped  2.628 ns      1.529 ns      clock tree step
+dj_synd     shipped  0.840 ns      0.403 ns      clock tree step
+dj_sched    shipped  0.451 ns      0.227 ns      clock tree step
+dj_mexch    8 lanes  1.134 ns      0.502 ns      routed tree
+=========== ======== ============= ============= ==============================
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.

@@ -12,26 +12,21 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # unit's own tree reaches its flops. Each figure is the largest latency to a flop or macro
 # clock pin at the slow and at the fast corner, taken with the same floorplan as the full
 # run. Most figures come from the tree after clock tree synthesis (flow report
-# 4_clock_latency.rpt). The routed tree runs up to 0.28 ns faster at the fast corner than
+# 4_clock_latency.rpt). The routed tree runs 0.28 to 0.6 ns faster at the fast corner than
 # that estimate, which failed hold at outputs launched from flops, so the reduced dj_part
 # and dj_mexch take theirs from the routed tree of an earlier run (6_clock_latency.rpt,
 # and for dj_part 6_clock_latency_tree.rpt, without its port clock chains).
 set latencies {
-  dj_part    {2.293 1.464}
   dj_regs    {0.592 0.271}
   dj_codetab {4.924 2.839}
   dj_jobq    {0.804 0.438}
   dj_stats   {0.709 0.400}
-  dj_llrin   {3.786 2.377}
-  dj_enc     {2.338 1.332}
   dj_out     {2.628 1.529}
   dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
-  dj_mexch   {1.756 1.065}
   dj_part:DJ_CFG_L4   {1.262 0.563}
   dj_mexch:DJ_CFG_L8  {1.134 0.502}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
-  dj_llrin:DJ_CFG_L20 {2.172 1.289}
   dj_llrin:DJ_CFG_L24 {2.275 1.375}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG
