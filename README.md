@@ -247,7 +247,7 @@ at the slow corner, hold the worst at the fast corner.
 | dj_out | shipped | c00610d | finished in 89 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.5018 ns | -0.3021 ns from the `u_pack.beat_data_o[69]` flop to `m_out_o[118]` (recovery +0.2250 ns, removal +1.0639 ns) |
 | dj_codetab | shipped | c00610d | stopped by the flow in clock tree synthesis after 10 min: hold repair reached its buffer limit after 7,438 buffers, FAIL | -1.855 ns (recovery at the reset pins of the `code_q` port register) after repair | -1.332 ns at the generator macros' data inputs before repair, -0.241 ns at `code_o[221]` when repair stopped |
 | dj_part | 10 lanes | c00610d | stopped in detailed routing (second iteration, 47,990 violations) | +0.06 ns after global routing | |
-| dj_mexch | 24 lanes | c00610d | stopped in detailed routing (third iteration, 22,398 violations) | +0.01 ns after global routing | |
+| dj_mexch | 8 lanes | cd34cae | finished in 57 min: 11,509 cells, routed, no router violation, PASS | +0.3228 ns | +0.0600 ns (recovery +5.5949 ns, removal +0.3729 ns) |
 | dj_enc | 16 lanes | c00610d | stopped in detailed routing (first iteration, 67,883 violations) | -0.05 ns after global routing | |
 | dj_llrin | shipped | c00610d | stopped in detailed routing (first iteration, 37,543 violations) | -0.92 ns after global routing | |
 
