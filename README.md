@@ -204,13 +204,16 @@ minutes of summed step time on a machine loaded with layout runs, with a peak
 of 2.7 GB.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
-and one constraint file at 10.417 ns (microarchitecture, section Layout). The
-partition (dj_part with its rotate networks, dj_vnu, dj_agen and dj_cnu) runs
-with 10 lanes, dj_enc as a whole with 16 and dj_mexch with 24. dj_regs,
-dj_jobq, dj_codetab, dj_stats, dj_llrin, dj_sched, dj_out and dj_synd run at the
-shipped size. The wiring between units is timed only by `make synth`. Every
-port budget counts from a virtual clock at the unit's own insertion delay,
-and dj_codetab, dj_llrin and dj_out have dies sized to their macros.
+and one constraint file at 10.417 ns (microarchitecture, section Layout). A
+unit whose run cannot finish in about three hours is laid out with fewer lanes
+and every other field at its shipped value: the partition (dj_part with its
+rotate networks, dj_vnu, dj_agen and dj_cnu) with 4 lanes, dj_enc as a whole
+and dj_mexch with 8, and dj_llrin with 24. At 10, 16 and 24 lanes and at the
+shipped size these were still in detailed routing after 100 minutes. dj_regs,
+dj_jobq, dj_codetab, dj_stats, dj_sched, dj_out and dj_synd run at the shipped
+size. The wiring between units is timed only by `make synth`. Every port
+budget counts from a virtual clock at the unit's own insertion delay, and
+dj_codetab, dj_llrin and dj_out have dies sized to their macros.
 
 The present RTL sends every port that missed in earlier attempts from a flop:
 the statistics read address and enable of dj_regs, the error events and bank
@@ -221,21 +224,37 @@ busy flag of dj_codetab (port registers loaded from the next state). dj_jobq
 captures its pushes in one register per queue, dj_codetab checks a commit over
 three cycles and updates its bank reference counts from precomputed values,
 and the dj_llrin read data has a deadline class of its own. The clock pin of
-dj_sched, dj_synd and dj_jobq is placed alone, because the router left two
-spacing violations between the clock net and the data pins beside it. The
-macros of dj_codetab and dj_out are placed in fixed columns, and dj_part gives
-the flops behind its flop-class outputs a later clock from a buffer chain
-ahead of hold repair.
+dj_sched, dj_synd, dj_jobq and dj_mexch is placed alone, because the router
+left two spacing violations between the clock net and the data pins beside
+it. The macros of dj_codetab and dj_out are placed in fixed columns. dj_part
+and dj_mexch give the flops behind their flop-class outputs a later clock from
+a buffer chain ahead of hold repair. dj_codetab pairs its macros on the clock
+tree, replaces the reset buffer chains of placement repair by a tree, and
+delays the early branches of its register tree until they meet its latest
+flop at the fast corner. dj_out repairs hold at its ports 0.5 ns past the
+shared margin.
+
+The routed clock tree is faster than the estimate of the clock tree step, by
+0.28 ns at the fast corner in the 8-lane dj_mexch and 0.62 ns in dj_out, and
+its earliest flops move less than its latest. Against a virtual clock at the
+estimate, outputs launched from flops lose that much hold after routing. The
+final report now writes the routed latencies, and the reduced dj_part and
+dj_mexch take their figure from the routed tree of an earlier run. Runs of
+dj_part and dj_mexch with the estimate (commit a97cf49) finished with hold
+-0.1427 ns and -0.0845 ns at outputs, and both passed hold when their routed
+designs were timed again against their own routed figures; their new runs
+below repeat the whole flow with those figures. dj_out, dj_jobq, dj_codetab,
+dj_enc and dj_llrin still use the estimate.
 
 The rows below come from runs of `make pnr` (one unit each, through
 `syn/pnr/pnr.sh`), each at the commit named; the result column says whether
-the run finished, was stopped by the flow, or was stopped. A row from an earlier commit
-stands because the unit's RTL and the constraints it reads are unchanged from
-that commit to the present one. The large units were started together on an
-otherwise idle machine, six at once, and stopped after about 100 minutes, in
-detailed routing, to give the machine to the CI check; stopped runs have no result, and
-their stage is given only to show how far they came. Setup is the worst slack
-at the slow corner, hold the worst at the fast corner.
+the run finished, was stopped by the flow, or was stopped. A row from an
+earlier commit stands because the unit's RTL and the constraints it reads are
+unchanged from that commit to the present one. Up to six runs shared an
+otherwise idle 8-core machine, and runs that could not finish before the CI
+check were stopped; stopped runs have no result, and their stage is given only
+to show how far they came. Setup is the worst slack at the slow corner, hold
+the worst at the fast corner.
 
 | Unit | Size | Commit | Result | Setup, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- |
@@ -243,38 +262,59 @@ at the slow corner, hold the worst at the fast corner.
 | dj_sched | shipped | 16267cd | finished: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns |
 | dj_stats | shipped | 7eff04a | finished in 40 min: routed, no router violation, PASS | +0.2471 ns | +0.0187 ns |
 | dj_synd | shipped | c00610d | finished in 77 min: 6,274 cells, routed, no router violation, PASS | +0.0123 ns | +0.1268 ns (recovery +4.6599 ns, removal +0.2650 ns) |
-| dj_jobq | shipped | 7eff04a | finished: routed, no router violation, FAIL (hold repaired to 0.1 ns) | +0.3438 ns | -0.0081 ns at `reject_o`, driven from a flop |
-| dj_out | shipped | c00610d | finished in 89 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.5018 ns | -0.3021 ns from the `u_pack.beat_data_o[69]` flop to `m_out_o[118]` (recovery +0.2250 ns, removal +1.0639 ns) |
-| dj_codetab | shipped | c00610d | stopped by the flow in clock tree synthesis after 10 min: hold repair reached its buffer limit after 7,438 buffers, FAIL | -1.855 ns (recovery at the reset pins of the `code_q` port register) after repair | -1.332 ns at the generator macros' data inputs before repair, -0.241 ns at `code_o[221]` when repair stopped |
-| dj_part | 10 lanes | c00610d | stopped in detailed routing (second iteration, 47,990 violations) | +0.06 ns after global routing | |
 | dj_mexch | 8 lanes | cd34cae | finished in 57 min: 11,509 cells, routed, no router violation, PASS | +0.3228 ns | +0.0600 ns (recovery +5.5949 ns, removal +0.3729 ns) |
-| dj_enc | 16 lanes | c00610d | stopped in detailed routing (first iteration, 67,883 violations) | -0.05 ns after global routing | |
-| dj_llrin | shipped | c00610d | stopped in detailed routing (first iteration, 37,543 violations) | -0.92 ns after global routing | |
+| dj_part | 4 lanes | 9199afd | finished in 80 min: 17,787 cells, routed, no router violation, PASS | +0.3543 ns | +0.0724 ns (recovery +0.2662 ns, removal +0.4475 ns) |
+| dj_enc | 8 lanes | bcf7364 | finished in 191 min: 27,918 cells, routed, no router violation, FAIL | -0.2782 ns from `hold_i` to `u_core.i_word_q[102]` | -0.2104 ns from the `u_out.release_code_o[0]` flop to `release_code_o[0]` (recovery +0.4752 ns, removal +0.6394 ns) |
+| dj_jobq | shipped | 7eff04a | finished: routed, no router violation, FAIL (hold repaired to 0.1 ns) | +0.3438 ns | -0.0081 ns at `reject_o`, driven from a flop |
+| dj_out | shipped | 6ff23b4 | finished in 93 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.4042 ns | -0.2775 ns from the `cq_entry_o[6]` flop to `stat_o[6]` (recovery +0.0468 ns, removal +1.0495 ns) |
+| dj_codetab | shipped | b16d90b | stopped in detailed routing after 102 min (30,112 violations after the first iteration) | -1.073 ns at `tab_rsp_err_o` after the repair that follows global routing | +0.125 ns after that repair |
+| dj_llrin | 24 lanes | 8ae9478 | stopped in detailed routing after 51 min (first iteration) | +0.092 ns after the repair of the clock tree step | hold repaired to its 0.2 ns margin in that step |
 
-dj_regs, dj_sched, dj_stats and dj_synd pass. dj_out and dj_jobq finish with
-every net routed and no router violation but miss hold at a port driven from
-a flop. In dj_codetab hold before repair is -1.332 ns at the generator macros'
-data inputs, and repair needs more buffers than the flow may add; recovery at
-the reset pins of its new port register is -1.855 ns after setup repair. The
-clock arrival times of this run were not read out. The figures
-after global routing use estimated wiring and come from the flow's repair at
-that stage; the hold figures of that stage were not read out.
+dj_regs, dj_sched, dj_stats, dj_synd, dj_part and dj_mexch pass. dj_out and dj_jobq
+finish with every net routed and no router violation but miss hold at ports
+driven from flops. In dj_out the routed tree reaches its latest flop at
+0.941 ns at the fast corner against the figure of 1.529 ns. Timed again
+against its routed figure (2.011 ns and 0.941 ns), the same routed dj_out meets
+hold (+0.0546 ns) but misses setup by 0.0913 ns at `stat_o[31]`, because its
+repair had padded the ports against the later figure; no run has repeated the
+flow with the routed figure. Timed on one placement before repair, the padded
+clock tree and the reset tree of dj_codetab bring hold at its macro inputs from
+-0.767 ns to +0.398 ns and recovery from -23.5 ns to +1.633 ns, and its full
+run no longer stops at the buffer limit. It misses setup instead: its balanced register tree captures the code-table requests up to
+0.9 ns before its figure at the slow corner, and the paths from `tab_req_i`
+through the unit to `enc_hold_o`, `tab_req_ready_o` and `tab_rsp_err_o` miss
+their 2.75 ns of logic budget by about 1 ns with any tree. dj_llrin at 20 and
+24 lanes stopped the global router of the installed OpenROAD on a heap
+underflow (GRT-0183) in the repair after global routing, a known fault of that
+router; the 24-lane run above skips that repair, and at 16 lanes the macro
+placer found no arrangement. The figures after global routing or clock tree
+synthesis use estimated wiring and come from the flow's repair at that stage.
 
 ## Known issues
 
-- `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats
-  and dj_synd pass. dj_jobq misses hold by 0.0081 ns at `reject_o`, a port
-  driven from a flop, in its fourth finished attempt; it is repaired to 0.1 ns
-  of hold, not the shared 0.2 ns, because repair to 0.2 ns stops the flow at
-  its buffer limit on the hold loops of its queue entries. dj_out misses hold
-  by 0.302 ns from its output beat register to `m_out_o` in its first finished
-  run on the present arrangement. dj_codetab stops in clock tree synthesis at
-  the hold buffer limit, with hold -1.332 ns at its macro data inputs before
-  repair and recovery -1.855 ns at its port register. dj_part, dj_mexch,
-  dj_enc and dj_llrin have no finished run: each was still in detailed routing
-  after about 100 minutes, with tens of thousands of violations left, when it
-  was stopped for the CI check; a run at a smaller lane count, or with the
-  machine to itself for longer, has not been made.
+- `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats,
+  dj_synd, dj_part (4 lanes) and dj_mexch (8 lanes) pass. dj_jobq misses hold
+  by 0.0081 ns at `reject_o`, a port driven from a flop, in its fourth finished
+  attempt; it is repaired to 0.1 ns of hold, not the shared 0.2 ns, because
+  repair to 0.2 ns stops the flow at its buffer limit on the hold loops of its
+  queue entries. dj_out misses hold by 0.2775 ns at `stat_o`, a port driven
+  from a flop, in its second finished attempt, because its routed tree runs
+  0.62 ns ahead of the latency figure its ports count from; timed against its
+  routed figure it misses setup by 0.0913 ns instead. dj_codetab has no
+  finished run: its last run was stopped in detailed routing with setup
+  -1.073 ns after repair, from its balanced register tree and from the
+  `tab_req_i` paths through the unit, which miss their logic budget by about
+  1 ns. dj_enc (8 lanes) finishes in 191 minutes and misses setup by
+  0.2782 ns at an input path and hold by 0.2104 ns at a flop-driven output,
+  the two ways a latency figure later than the routed tree shows. dj_llrin has no finished run: at 20 and 24 lanes the global
+  router stopped on a heap underflow (a fault of the installed OpenROAD), and
+  the 24-lane run that skips the repair after global routing was stopped in
+  detailed routing. dj_jobq, dj_out, dj_codetab, dj_enc and dj_llrin still
+  count their ports from the latency estimate of the clock tree step, which
+  the routed tree undercuts.
+- The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
+  24 lanes, because their runs at larger sizes did not finish in about three
+  hours. No layout of the shipped sizes of these units exists.
 - `make synth` and `make gate` have not run on the port registers and
   flop-driven enables added in dj_regs, dj_enc, dj_out, dj_jobq and
   dj_codetab for the latest two layout attempts. The synthesis and
