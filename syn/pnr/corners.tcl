@@ -28,30 +28,15 @@ foreach corner {slow fast} {
 close $channel
 
 # insertion delay of the routed tree, from which a later run may take its latency figure
-set latency_file $::env(REPORTS_DIR)/6_clock_latency.rpt
-close [open $latency_file w]
-foreach corner {slow fast} {
-  set channel [open $latency_file a]
-  puts $channel "corner $corner"
-  close $channel
-  report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 3 \
-    >> $latency_file
-}
+source [file join [file dirname [info script]] clock_latency.tcl]
+write_clock_latency 6_clock_latency.rpt
 
 # the same without the clock chains of the port flops, which the unit's figure leaves out
 set chains [get_nets -quiet port_clock_net_*]
 if {[llength $chains] > 0} {
   set chains [get_cells -of_objects [get_pins -of_objects $chains -filter "direction==output"]]
   set_disable_timing $chains
-  set latency_file $::env(REPORTS_DIR)/6_clock_latency_tree.rpt
-  close [open $latency_file w]
-  foreach corner {slow fast} {
-    set channel [open $latency_file a]
-    puts $channel "corner $corner"
-    close $channel
-    report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 3 \
-      >> $latency_file
-  }
+  write_clock_latency 6_clock_latency_tree.rpt
   unset_disable_timing $chains
 }
 

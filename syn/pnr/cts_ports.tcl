@@ -1,4 +1,5 @@
 source [file join [file dirname [info script]] reset.tcl]
+source [file join [file dirname [info script]] clock_latency.tcl]
 
 # The latency balancer evens out the register tree against the latest gated trees at the
 # slow corner with a chain of clock buffers, while those gated trees span the die on long
@@ -58,15 +59,7 @@ proc port_clock_delay {} {
   }
 
   # the figure of the tree itself, which the chains below overtake at the slow corner
-  set channel [open $::env(REPORTS_DIR)/4_clock_latency_tree.rpt w]
-  close $channel
-  foreach corner {slow fast} {
-    set channel [open $::env(REPORTS_DIR)/4_clock_latency_tree.rpt a]
-    puts $channel "corner $corner"
-    close $channel
-    report_clock_latency -clocks [get_clocks clk] -scenes $corner -include_internal_latency -digits 3 \
-      >> $::env(REPORTS_DIR)/4_clock_latency_tree.rpt
-  }
+  write_clock_latency 4_clock_latency_tree.rpt
 
   set index 0
   foreach entry $plan {
