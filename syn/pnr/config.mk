@@ -99,24 +99,9 @@ endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
-# The register tree of dj_part runs ahead of its gated trees at the fast corner, and the
-# output flops of dj_mexch ahead of its latest flops, so the flops behind their flop-class
-# outputs get a later clock ahead of hold repair.
-ifneq ($(filter dj_part dj_mexch,$(PNR_UNIT)),)
-export PRE_CTS_TCL = $(PNR_DIR)/cts_ports.tcl
-endif
-# Hold to the dj_out ports is repaired with a wider target, because its extracted tree
-# runs well ahead of the estimate that repair sees.
-ifeq ($(PNR_UNIT),dj_out)
-export PRE_CTS_TCL = $(PNR_DIR)/dj_out_cts.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/dj_out_hold.tcl
-endif
-# The clock tree drove the 28 macros of dj_codetab in clusters of four up to 1.5 mm across.
-# Pairs within 300 um shorten the wire from each leaf buffer to its macros. The hook
-# replaces the reset chains of placement repair by a tree and delays the early branches
-# of the register tree.
+# The clock tree of dj_codetab drove its 28 macros in clusters of four up to 1.5 mm across.
+# Pairs within 300 um shorten the wire from each leaf buffer to its macros.
 ifeq ($(PNR_UNIT),dj_codetab)
-export PRE_CTS_TCL = $(PNR_DIR)/codetab_cts.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 300
 endif

@@ -21,7 +21,7 @@ set latencies {
   dj_codetab {4.924 2.839}
   dj_jobq    {0.804 0.438}
   dj_stats   {0.709 0.400}
-  dj_out     {2.628 1.529}
+  dj_out     {2.011 0.941}
   dj_synd    {0.840 0.403}
   dj_sched   {0.451 0.227}
   dj_part:DJ_CFG_L4   {1.262 0.563}
@@ -87,8 +87,8 @@ set nets [subst {
   $logic {dj_jobq cq_full_o}  {dj_out cq_full_i}
 
   $logic {dj_regs tab_req_valid_o dj_regs tab_req_o}  {dj_codetab tab_req_valid_i dj_codetab tab_req_i}
-  7.0    {dj_codetab tab_req_ready_o dj_codetab tab_rsp_err_o}  {dj_regs tab_req_ready_i dj_regs tab_rsp_err_i}
-  7.0    {dj_codetab enc_hold_o}  {dj_enc hold_i}
+  $flop  {dj_codetab tab_req_ready_o dj_codetab tab_rsp_err_o}  {dj_regs tab_req_ready_i dj_regs tab_rsp_err_i}
+  $flop  {dj_codetab enc_hold_o}  {dj_enc hold_i}
   $flop  {dj_codetab valid_o dj_codetab active_o}
          {dj_regs tab_valid_i dj_regs tab_active_i dj_jobq tab_valid_i dj_jobq tab_active_i dj_enc valid_i dj_enc active_i}
   $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
