@@ -38,6 +38,10 @@ if {![dict exists $latencies $key]} {
   error "no clock latency for $key"
 }
 lassign [dict get $latencies $key] latency_slow latency_fast
+# the final report times the routed design against its own tree as well
+if {[info exists ::latency_override]} {
+  lassign $::latency_override latency_slow latency_fast
+}
 
 create_clock -name clk -period $clk_period $clk_port
 create_clock -name clk_io -period $clk_period

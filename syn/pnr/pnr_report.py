@@ -15,6 +15,7 @@ REPORTED = REQUIRED + (("setup", "fast"), ("hold", "slow"))
 
 CORNER_LINE = re.compile(
     r"(setup|hold|recovery|removal) (slow|fast) (-?[0-9]+\.[0-9]+) ([0-9]+) (\S+) (\S+)")
+LATENCY_LINE = re.compile(r"slow ([0-9]+\.[0-9]+) fast ([0-9]+\.[0-9]+)")
 
 
 def read_json(path, problems, what):
@@ -30,22 +31,41 @@ def read_json(path, problems, what):
 
 def read_corners(path, problems):
     checks = {}
+    name = os.path.basename(path)
     try:
         with open(path) as handle:
             lines = handle.read().splitlines()
     except OSError:
-        problems.append("no corner report (6_corners.rpt)")
+        problems.append(f"no corner report ({name})")
         return checks
     for line in lines:
         match = CORNER_LINE.fullmatch(line.strip())
         if match is None:
-            problems.append(f"unparsed line in 6_corners.rpt: {line.strip()}")
+            problems.append(f"unparsed line in {name}: {line.strip()}")
             continue
         check, corner, slack, count, start, end = match.groups()
         if (check, corner) in checks:
-            problems.append(f"{check} at the {corner} corner reported twice")
+            problems.append(f"{check} at the {corner} corner reported twice in {name}")
         checks[(check, corner)] = (float(slack), int(count), start, end, slack.startswith("-"))
+    for key in REPORTED:
+        if key not in checks:
+            problems.append(f"no {key[0]} line for the {key[1]} corner in {name}")
     return checks
+
+
+def read_latency(path, problems):
+    name = os.path.basename(path)
+    try:
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        problems.append(f"no routed latency report ({name})")
+        return None
+    match = LATENCY_LINE.fullmatch(lines[0].strip()) if len(lines) == 1 else None
+    if match is None:
+        problems.append(f"unparsed routed latency report ({name})")
+        return None
+    return match.groups()
 
 
 def main():
@@ -103,11 +123,11 @@ def main():
     except OSError:
         problems.append("no final report log")
 
-    # worst slack per check and corner on the extracted parasitics
+    # worst slack per check and corner on the extracted parasitics, against the routed
+    # latency figure, and against the figure of the constraint file for information
     checks = read_corners(os.path.join(reports, "6_corners.rpt"), problems)
-    for key in REPORTED:
-        if key not in checks:
-            problems.append(f"no {key[0]} line for the {key[1]} corner")
+    sdc_checks = read_corners(os.path.join(reports, "6_corners_sdc.rpt"), problems)
+    latency = read_latency(os.path.join(reports, "6_routed_latency.rpt"), problems)
     for key in REQUIRED:
         if key not in checks:
             continue
@@ -117,10 +137,10 @@ def main():
         elif negative:
             problems.append(f"{key[0]} {slack:+.4f} ns at the {key[1]} corner, {start} to {end}")
 
-    def slack_of(key):
-        if key not in checks:
+    def slack_of(key, table=checks):
+        if key not in table:
             return "missing"
-        slack, negative = checks[key][0], checks[key][4]
+        slack, negative = table[key][0], table[key][4]
         return f"{'-' if negative else '+'}{abs(slack):.4f} ns"
 
     def shown(value):
@@ -136,6 +156,13 @@ def main():
           f"{slack_of(('recovery', 'slow'))}, removal fast {slack_of(('removal', 'fast'))}, "
           f"setup fast {slack_of(('setup', 'fast'))}, hold slow {slack_of(('hold', 'slow'))}, "
           f"{verdict}, {args.minutes} min")
+    if latency is None:
+        routed_latency = "missing"
+    else:
+        routed_latency = f"{latency[0]} ns slow, {latency[1]} ns fast"
+    print(f"pnr {args.unit}: routed latency {routed_latency}, against the constraint file "
+          f"figure setup slow {slack_of(('setup', 'slow'), sdc_checks)}, "
+          f"hold fast {slack_of(('hold', 'fast'), sdc_checks)}")
     for problem in problems:
         print(f"pnr {args.unit}: {problem}")
     return 1 if problems else 0
