@@ -676,7 +676,8 @@ macro clock pins lie within the unit's skew of the figure, and hold repair
 after clock tree synthesis finishes without reaching the limit.
 
 A unit passes when every net is routed, the detailed router reports no
-violation, and the extracted netlist has no negative setup or recovery slack at
+violation, and the extracted netlist, timed against the unit's own routed clock
+tree as described under Port budgets, has no negative setup or recovery slack at
 the slow corner (1.08 V, 125 °C) and no negative hold or removal slack at the
 fast corner (1.32 V, -40 °C). The reset reaches every flop of a unit by one
 unbuffered net until placement repair builds its tree, so the reset port and
@@ -706,12 +707,13 @@ balanced so that the latest flop or macro clock pin of every unit is reached
 at the same time, within 0.1 ns at the slow corner and 0.05 ns at the fast
 corner. That skew is not budgeted apart and comes out of the clock uncertainty
 (0.25 ns for setup, 0.05 ns for hold). Every port budget of a unit is
-therefore referenced to a virtual clock whose source latency is the unit's own
-insertion delay, taken as the largest latency to a flop or macro clock pin
-after clock tree synthesis (report ``4_clock_latency.rpt`` of the flow, rising
-edge, maximum). A unit with a deep tree pays nothing for it at its ports,
-while its earlier flops capture inputs earlier and launch outputs earlier by
-the skew within the unit.
+therefore referenced to a virtual clock whose source latency is the insertion
+delay of the unit's own routed tree. That figure is the largest latency to a
+flop or macro clock pin on the rising edge, including the internal clock
+latency of the macros, and it is taken at the slow and at the fast corner. A
+unit with a deep tree pays nothing for it at its ports, while its earlier
+flops capture inputs earlier and launch outputs earlier by the skew within the
+unit.
 
 The flow drops the network latency of a virtual clock after clock tree
 synthesis, so the figure is given as source latency, which every later stage
@@ -720,57 +722,70 @@ keeps. The timing reports show it in the line ``clock network delay`` below
 required time of a path to an output. One source latency applies at both
 corners, so the slow figure is set, and every minimum delay is moved by the
 difference between the slow and the fast figure, which references hold to the
-fast tree. A figure is taken from a run to the clock tree result, without the
-timing repair of that step, with the floorplan of the full run. A reduced build
-has a tree of its own, so its figure is kept apart and named by its build.
-
-The routed tree is faster than the estimate of the clock tree step. In the
-8-lane dj_mexch its largest latency fell from 1.335 ns to 1.134 ns at the slow
-corner and from 0.782 ns to 0.502 ns at the fast corner, while its earliest
-flops moved less. Outputs launched from flops then failed hold by up to 0.14 ns
-against a virtual clock at the estimate after hold repair, and the same
-outputs passed when the routed design was timed against its own routed
-figure. In dj_out the routed tree is 0.62 ns faster at the fast corner than
-the estimate (0.941 ns against 1.559 ns), which the wider hold target of its
-repair (hook ``dj_out_hold.tcl``, 0.5 ns past the margin) does not cover. The final report therefore writes the routed latencies
-(``6_clock_latency.rpt``), and the reduced dj_part and dj_mexch take their
-figure from the routed tree of an earlier run with the same floorplan. The
-figure of dj_part leaves out the flops behind its clock chains, as below, and
-the final report writes that figure too (``6_clock_latency_tree.rpt``). The
-other units keep the figure of the clock tree step. The constraint file stops the flow on a unit without a
+fast tree. A reduced build has a tree of its own, so its figure is kept apart
+and named by its build. The constraint file stops the flow on a unit without a
 figure.
 
-In dj_part the latency balancer evens out the register tree against the
-latest gated trees at the slow corner with a chain of clock buffers at the
-root, while the gated trees reach their flops over long wires that are almost
-as slow at the fast corner. The register tree then runs about 0.3 ns ahead of
-the figure at the fast corner, and hold repair alone leaves outputs of the
-flop class failing, because padding costs 2.3 to 2.6 ns of setup per ns of
-hold there. After the tree is built, each flop behind a flop-class output of
-dj_part gets a chain of small clock buffers at its clock pin, as many as its
-hold needs up to 0.15 ns and no more than an even split of its own setup and
-hold slack allows (hook ``cts_ports.tcl``). The unit's figure is that of the
-tree before the chains (report ``4_clock_latency_tree.rpt``), because a
-delayed port register is no flop of the unit's own tree. dj_mexch sends its
-minima and owner flags from flops placed by their inputs, up to 0.34 ns ahead
-of its latest flop at the fast corner, so the same hook gives those flops their
-chains.
+The routed tree is faster than the estimate of the clock tree step, most of
+all at the fast corner. In the 8-lane dj_mexch the largest latency fell from
+1.335 ns to 1.134 ns at the slow corner and from 0.782 ns to 0.502 ns at the
+fast corner, while its earliest flops moved less. In dj_out the fast figure
+fell from 1.559 ns to 0.941 ns. Outputs launched from flops then failed hold by
+up to 0.14 ns against a virtual clock at the estimate, and the same outputs
+passed when the routed design was timed against its own routed figure.
 
-=========== ======== ============= ============= ==============================
+The steps of a run time the ports against the figure in the constraint file,
+normally the routed figure of the unit's previous run. The final report then
+takes the figure of the run's own routed tree, to the picosecond, on the
+extracted parasitics and times the design against it. The port budgets of the constraint file are read
+again with that figure in place of the table entry, the clock is set to
+propagated, and the reset exceptions are dropped as before clock tree
+synthesis. The uncertainties, the deadline classes and the wire allowance are
+unchanged. Read with the figure of the table, the same procedure reproduces the
+timing of the constraints the flow carried through the run, line for line. The
+routed figure is copied into the table before the next run of the unit, so
+that the repair steps of that run work against nearly the figure its result
+is timed against.
+
+========================= ====================================================
+Report                    Contents
+========================= ====================================================
+``6_corners.rpt``         Worst slack and number of timed endpoints per check
+                          and corner against the routed figure, which decide
+                          the run
+``6_corners_sdc.rpt``     The same against the figure of the constraint file,
+                          for information
+``6_routed_latency.rpt``  Routed figure at the slow and at the fast corner
+``6_clock_latency.rpt``   Latency of the routed tree per corner and edge
+``6_setup_slow.rpt``      Failing setup paths at the slow corner
+``6_hold_fast.rpt``       Failing hold paths at the fast corner
+``6_recovery_slow.rpt``   Worst recovery paths at the slow corner
+``6_removal_fast.rpt``    Worst removal paths at the fast corner
+========================= ====================================================
+
+The path reports are taken against the routed figure as well. No hook of the
+flow adds a signal net or a cell, so every buffer of a layout comes from the
+repair and clock tree steps of the stock flow. The hooks place the pins and the
+macros, define the power grid, drop the reset exceptions and write reports.
+
+The constraint file holds the figures below. A figure from the clock tree step
+(report ``4_clock_latency.rpt``) is kept until the unit is run again.
+
+=========== ======== ============= ============= ===============
 Unit        Build    Latency, slow Latency, fast Taken from
-=========== ======== ============= ============= ==============================
-dj_part     4 lanes  1.262 ns      0.563 ns      routed tree, without chains
+=========== ======== ============= ============= ===============
+dj_part     4 lanes  1.262 ns      0.563 ns      routed tree
 dj_regs     shipped  0.592 ns      0.271 ns      clock tree step
 dj_codetab  shipped  4.924 ns      2.839 ns      clock tree step
 dj_jobq     shipped  0.804 ns      0.438 ns      clock tree step
 dj_stats    shipped  0.709 ns      0.400 ns      clock tree step
 dj_llrin    24 lanes 2.275 ns      1.375 ns      clock tree step
 dj_enc      8 lanes  1.836 ns      1.045 ns      clock tree step
-dj_out      shipped  2.628 ns      1.529 ns      clock tree step
+dj_out      shipped  2.011 ns      0.941 ns      routed tree
 dj_synd     shipped  0.840 ns      0.403 ns      clock tree step
 dj_sched    shipped  0.451 ns      0.227 ns      clock tree step
 dj_mexch    8 lanes  1.134 ns      0.502 ns      routed tree
-=========== ======== ============= ============= ==============================
+=========== ======== ============= ============= ===============
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
@@ -783,8 +798,8 @@ flop   1.5 ns   a flop, or a multiplexer between flops (up to  7.917 ns
 logic  3.0 ns   a few gates after flops (up to 2.2 ns)         6.417 ns
 late   4.5 ns   deeper logic after flops (dj_part ``flip_o``)  4.917 ns
 field  2.5 ns   a flop beside a macro field (dj_llrin          6.917 ns
-                ``llr_rd_data_o``, dj_codetab ``gen_rd_data_o``
-                and ``dense_rd_data_o``)
+                ``llr_rd_data_o``, dj_codetab
+                ``gen_rd_data_o`` and ``dense_rd_data_o``)
 ====== ======== ============================================== ==================
 
 Where a path runs through a unit from an input to an output in the same cycle,
