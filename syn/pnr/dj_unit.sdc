@@ -10,20 +10,18 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # The top-level tree is balanced so that the flops of every unit see one insertion delay.
 # Every port budget therefore counts from a virtual clock that reaches the port when this
 # unit's own tree reaches its flops. Each figure is the largest latency to a flop or macro
-# clock pin at the slow and at the fast corner, taken with the same floorplan as the full
-# run. Most figures come from the tree after clock tree synthesis (flow report
-# 4_clock_latency.rpt). The routed tree runs 0.28 to 0.6 ns faster at the fast corner than
-# that estimate, which failed hold at outputs launched from flops, so the reduced dj_part
-# and dj_mexch take theirs from the routed tree of an earlier run (6_clock_latency.rpt,
-# and for dj_part 6_clock_latency_tree.rpt, without its port clock chains).
+# clock pin at the slow and at the fast corner of the routed tree of the unit's previous
+# finished run (flow report 6_routed_latency.rpt), or the estimate of the clock tree step
+# where the unit has no such run. The final report times every run against its own routed
+# tree as well.
 set latencies {
   dj_regs    {0.592 0.271}
   dj_codetab {4.924 2.839}
-  dj_jobq    {0.804 0.438}
+  dj_jobq    {0.658 0.298}
   dj_stats   {0.709 0.400}
   dj_out     {2.011 0.941}
   dj_synd    {0.840 0.403}
-  dj_sched   {0.451 0.227}
+  dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.262 0.563}
   dj_mexch:DJ_CFG_L8  {1.134 0.502}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
