@@ -86,48 +86,58 @@ module dj_codetab
 
   localparam int unsigned K_MAX = 8;
 
-  dj_code_t              code_q           [CODES] [2];
-  dj_code_t              code_d           [CODES] [2];
-  logic     [       1:0] bank_valid_q     [CODES];
-  logic     [       1:0] bank_valid_d     [CODES];
-  logic     [ CODES-1:0] active_q;
-  logic     [ CODES-1:0] active_d;
-  logic     [ REF_W-1:0] ref_q            [CODES] [2];
+  // written flags: words 0 to 3, then one per list position
+  localparam int unsigned PARAM_WORDS = PARAM_NFIX + 1 + NFIX_MAX;
+
+  dj_code_t                   code_q        [CODES] [2];
+  logic     [            1:0] bank_valid_q  [CODES];
+  logic     [            1:0] bank_valid_d  [CODES];
+  logic     [PARAM_WORDS-1:0] written_q     [CODES] [2];
+  logic     [      CODES-1:0] active_q;
+  logic     [      CODES-1:0] active_d;
+  logic     [      REF_W-1:0] ref_q         [CODES] [2];
+
+  // request register and answer
+  logic                       req_take;
+  logic                       req_valid_q;
+  dj_tab_req_t                req_q;
+  logic                       ready_q;
+  logic                       err_q;
+  logic                       hold_q;
 
   // request decode
-  logic     [SLOT_W-1:0] req_code;
-  logic                  req_bank;
-  logic                  req_busy;
-  logic                  req_in_range;
-  logic                  req_ram_wait;
-  logic                  req_commit;
-  logic                  req_write;
-  logic                  req_err;
-  logic                  commit_ok;
-  logic                  commit_ok_q;
-  logic     [       1:0] commit_step_q;
-  logic                  commit_answer;
-  logic     [SLOT_W-1:0] commit_slot_q;
-  dj_code_t              commit_code_q;
-  logic                  commit_flip;
-  logic                  write_any;
-  logic                  write_param;
-  logic                  write_shift;
-  logic                  write_gen;
-  logic                  write_dense;
-  logic                  shift_write_q;
-  logic                  gen_write_q;
-  logic                  dense_write_q;
+  logic     [     SLOT_W-1:0] req_code;
+  logic                       req_bank;
+  logic                       req_busy;
+  logic                       req_in_range;
+  logic                       req_ram_wait;
+  logic                       req_commit;
+  logic                       req_write;
+  logic                       req_answer;
+  logic                       req_err;
+  logic                       commit_ok;
+  logic                       commit_check_q;
+  dj_code_t                   commit_code_q;
+  logic     [PARAM_WORDS-1:0] commit_written_q;
+  logic                       commit_flip;
+  logic                       write_any;
+  logic                       write_param;
+  logic                       write_shift;
+  logic                       write_gen;
+  logic                       write_dense;
+  logic                       shift_write_q;
+  logic                       gen_write_q;
+  logic                       dense_write_q;
 
   // index fields
-  logic     [       4:0] shift_row;
-  logic     [  NB_W-1:0] shift_col;
-  logic     [   Z_W-1:0] shift_value;
-  logic     [       7:0] gen_lane;
-  logic     [       3:0] gen_word;
-  logic     [       6:0] dense_row;
-  logic     [       2:0] dense_col;
-  logic     [       1:0] dense_word;
+  logic     [            4:0] shift_row;
+  logic     [       NB_W-1:0] shift_col;
+  logic     [        Z_W-1:0] shift_value;
+  logic     [            7:0] gen_lane;
+  logic     [            3:0] gen_word;
+  logic     [            6:0] dense_row;
+  logic     [            2:0] dense_col;
+  logic     [            1:0] dense_word;
 
   // the mode and the LLR shift take any value, so validation does not read them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -156,99 +166,145 @@ module dj_codetab
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // every word a commit reads: 0 to 3 and the listed positions
+  function automatic logic words_written(input logic [PARAM_WORDS-1:0] written,
+                                         input logic [NFIX_W-1:0] n_fix);
+    logic ok;
+    ok = &written[PARAM_NFIX:PARAM_SHAPE];
+    for (int unsigned f = 0; f < NFIX_MAX; f++) begin
+      if (NFIX_W'(f) < n_fix) begin
+        ok &= written[PARAM_NFIX+1+f];
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic int unsigned word_index(input int unsigned word);
+    return (word <= PARAM_NFIX) ? word : PARAM_FPOS + word - (PARAM_NFIX + 1);
+  endfunction
+
+  // The request is captured once and held until the cycle after its answer, which is the
+  // cycle dj_regs sees the ready. dj_regs still drives the same request in that cycle, so
+  // the capture waits for the valid bit to clear.
+  assign req_take = tab_req_valid_i && !req_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= req_take || (req_valid_q && !ready_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      req_q <= tab_req_i;
+    end
+  end
+
   // request decode
-  assign req_code = tab_req_i.code;
+  assign req_code = req_q.code;
   assign req_bank = !active_q[req_code];
   assign req_busy = (ref_q[req_code][req_bank] != '0);
-  assign req_commit = tab_req_valid_i && tab_req_i.commit;
-  assign req_write = tab_req_valid_i && !tab_req_i.commit;
+  assign req_commit = req_valid_q && req_q.commit;
+  assign req_write = req_valid_q && !req_q.commit;
 
-  assign shift_row = tab_req_i.index[11:7];
-  assign shift_col = tab_req_i.index[6:0];
-  assign shift_value = tab_req_i.data[Z_W-1:0];
-  assign gen_lane = tab_req_i.index[11:4];
-  assign gen_word = tab_req_i.index[3:0];
-  assign dense_row = tab_req_i.index[11:5];
-  assign dense_col = tab_req_i.index[4:2];
-  assign dense_word = tab_req_i.index[1:0];
+  assign shift_row = req_q.index[11:7];
+  assign shift_col = req_q.index[6:0];
+  assign shift_value = req_q.data[Z_W-1:0];
+  assign gen_lane = req_q.index[11:4];
+  assign gen_word = req_q.index[3:0];
+  assign dense_row = req_q.index[11:5];
+  assign dense_col = req_q.index[4:2];
+  assign dense_word = req_q.index[1:0];
 
+  // a write to an encoder RAM also waits for its own hold to reach the encoder
   always_comb begin
     req_in_range = 1'b0;
     req_ram_wait = 1'b0;
-    unique case (tab_req_i.region)
-      TAB_PARAM: req_in_range = (32'(tab_req_i.index) <= PARAM_LAST);
+    unique case (req_q.region)
+      TAB_PARAM: req_in_range = (32'(req_q.index) <= PARAM_LAST);
       TAB_SHIFT: begin
         req_in_range = (32'(shift_row) < MAX_MB) && (32'(shift_col) < MAX_NB)
             && (32'(shift_value) < LANES);
       end
       TAB_GEN: begin
         req_in_range = (32'(gen_lane) < LANES) && (32'(gen_word) < GEN_WORDS);
-        req_ram_wait = enc_busy_i || gen_rd_en_i;
+        req_ram_wait = !hold_q || enc_busy_i || gen_rd_en_i;
       end
       TAB_DENSE: begin
         req_in_range = (32'(dense_row) < DENSE_ROWS) && (32'(dense_col) < MAX_MB)
             && (32'(dense_word) < DENSE_WORDS) && (32'(dense_word) * WORD_W < LANES);
-        req_ram_wait = enc_busy_i || dense_rd_en_i;
+        req_ram_wait = !hold_q || enc_busy_i || dense_rd_en_i;
       end
       default:   ;
     endcase
   end
 
-  // The commit check runs from flops over three cycles (slot, shadow select, validation) and is
-  // answered in the fourth, which relies on the request being held until it is answered. The
-  // select and the multiply in one cycle behind the request port missed timing after clock tree
-  // synthesis.
-  assign commit_answer = (commit_step_q == 2'd3);
-  assign commit_ok = params_ok(commit_code_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_step_q <= '0;
-      commit_ok_q   <= 1'b0;
-    end else begin
-      commit_step_q <= (req_commit && !commit_answer) ? commit_step_q + 2'd1 : 2'd0;
-      commit_ok_q   <= commit_ok;
-    end
-  end
+  // The commit check runs over three cycles. The request register holds the slot, the next
+  // cycle registers the shadow's parameters and written flags behind the bank select, and the
+  // third validates them into the answer flops. The select and the multiply in one cycle behind
+  // the request port missed timing after clock tree synthesis.
+  assign commit_ok = params_ok(commit_code_q)
+      && words_written(commit_written_q, commit_code_q.n_fix);
 
   always_ff @(posedge clk_i) begin
-    commit_slot_q <= req_code;
-    commit_code_q <= code_q[commit_slot_q][!active_q[commit_slot_q]];
+    if (req_commit && !commit_check_q) begin
+      commit_code_q    <= code_q[req_code][req_bank];
+      commit_written_q <= written_q[req_code][req_bank];
+    end
   end
 
   // an erroneous write is answered at once, a good one waits for the encoder to leave the RAM
   always_comb begin
     req_err = 1'b0;
-    tab_req_ready_o = 1'b0;
-    if (req_commit) begin
-      req_err = commit_answer && !commit_ok_q;
-      tab_req_ready_o = commit_answer;
-    end else if (req_write) begin
+    req_answer = 1'b0;
+    if (req_commit && !ready_q) begin
+      req_err = !commit_ok;
+      req_answer = commit_check_q;
+    end else if (req_write && !ready_q) begin
       req_err = !req_in_range || req_busy;
-      tab_req_ready_o = req_err || !req_ram_wait;
+      req_answer = req_err || !req_ram_wait;
     end
   end
 
-  assign tab_rsp_err_o = req_err;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_check_q <= 1'b0;
+      ready_q        <= 1'b0;
+      err_q          <= 1'b0;
+      hold_q         <= 1'b0;
+    end else begin
+      commit_check_q <= req_commit && !ready_q && !commit_check_q;
+      ready_q        <= req_answer;
+      err_q          <= req_answer && req_err;
+      hold_q         <= req_write && !ready_q && !req_err && req_ram_wait;
+    end
+  end
 
-  // A good write to an encoder RAM asks the encoder for a gap between codewords. The cycle after
-  // acceptance, where the write lands, needs no hold of its own: the hold keeps the encoder from
-  // starting in the cycle of acceptance, a generator read follows a start by one cycle, and
-  // enc_busy_i covers the move into the fix register that starts dense-row reads a cycle later.
-  assign enc_hold_o = req_write && req_in_range && !req_busy
-      && ((tab_req_i.region == TAB_GEN) || (tab_req_i.region == TAB_DENSE));
+  assign tab_req_ready_o = ready_q;
+  assign tab_rsp_err_o = err_q;
 
-  assign commit_flip = req_commit && commit_answer && commit_ok_q;
-  assign write_any = req_write && tab_req_ready_o && !req_err;
-  assign write_param = write_any && (tab_req_i.region == TAB_PARAM);
-  assign write_shift = write_any && (tab_req_i.region == TAB_SHIFT);
-  assign write_gen = write_any && (tab_req_i.region == TAB_GEN);
-  assign write_dense = write_any && (tab_req_i.region == TAB_DENSE);
+  // A good write to an encoder RAM asks the encoder for a gap between codewords, and it is
+  // accepted only in a cycle in which the hold is already up. The cycle after acceptance, where
+  // the write lands, needs no hold of its own: the hold keeps the encoder from starting in the
+  // cycle of acceptance, a generator read follows a start by one cycle, and enc_busy_i covers
+  // the move into the fix register that starts dense-row reads a cycle later.
+  assign enc_hold_o = hold_q;
+
+  // A write takes effect when it is accepted, a cycle ahead of its answer. A commit flips the
+  // bank in the cycle of its answer, so that the flip shows at the ports with the response.
+  assign commit_flip = ready_q && req_q.commit && !err_q;
+  assign write_any = req_write && req_answer && !req_err;
+  assign write_param = write_any && (req_q.region == TAB_PARAM);
+  assign write_shift = write_any && (req_q.region == TAB_SHIFT);
+  assign write_gen = write_any && (req_q.region == TAB_GEN);
+  assign write_dense = write_any && (req_q.region == TAB_DENSE);
 
   // The RAMs are written one cycle after acceptance, from registers, so that no macro input
-  // depends on the late request. The address holds the bank that was inactive at acceptance,
+  // depends on the request decode. The address holds the bank that was inactive at acceptance,
   // and no commit can flip it before the write lands, because the request in that cycle was the
-  // write and a commit is checked for three cycles before it is answered.
+  // write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_write_q <= 1'b0;
@@ -288,45 +344,51 @@ module dj_codetab
     end
   end
 
-  // parameters; reset so that a commit of a partly written bank is deterministic
-  always_comb begin
-    code_d = code_q;
+  // Parameters. The banks have no reset, because a commit refuses a bank with a word that was
+  // not written since reset. They are also the code_o port registers.
+  always_ff @(posedge clk_i) begin
     if (write_param) begin
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
-        code_d[req_code][req_bank].z  = tab_req_i.data[6:0];
-        code_d[req_code][req_bank].nb = tab_req_i.data[14:8];
-        code_d[req_code][req_bank].mb = tab_req_i.data[18:16];
+      if (req_q.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
+        code_q[req_code][req_bank].z  <= req_q.data[6:0];
+        code_q[req_code][req_bank].nb <= req_q.data[14:8];
+        code_q[req_code][req_bank].mb <= req_q.data[18:16];
       end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_DECODE)) begin
-        code_d[req_code][req_bank].k_split      = tab_req_i.data[3:0];
-        code_d[req_code][req_bank].k_full       = tab_req_i.data[7:4];
-        code_d[req_code][req_bank].full_default = tab_req_i.data[8];
-        code_d[req_code][req_bank].llr_shift    = tab_req_i.data[14:12];
+      if (req_q.index == TAB_INDEX_W'(PARAM_DECODE)) begin
+        code_q[req_code][req_bank].k_split      <= req_q.data[3:0];
+        code_q[req_code][req_bank].k_full       <= req_q.data[7:4];
+        code_q[req_code][req_bank].full_default <= req_q.data[8];
+        code_q[req_code][req_bank].llr_shift    <= req_q.data[14:12];
       end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
-        code_d[req_code][req_bank].n_short = tab_req_i.data[12:0];
-        code_d[req_code][req_bank].n_punct = tab_req_i.data[22:16];
+      if (req_q.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
+        code_q[req_code][req_bank].n_short <= req_q.data[12:0];
+        code_q[req_code][req_bank].n_punct <= req_q.data[22:16];
       end
-      if (tab_req_i.index == TAB_INDEX_W'(PARAM_NFIX)) begin
-        code_d[req_code][req_bank].n_fix = tab_req_i.data[3:0];
+      if (req_q.index == TAB_INDEX_W'(PARAM_NFIX)) begin
+        code_q[req_code][req_bank].n_fix <= req_q.data[3:0];
       end
       for (int unsigned f = 0; f < NFIX_MAX; f++) begin
-        if (tab_req_i.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
-          code_d[req_code][req_bank].fpos[f].lane = tab_req_i.data[6:0];
-          code_d[req_code][req_bank].fpos[f].col  = tab_req_i.data[10:8];
+        if (req_q.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
+          code_q[req_code][req_bank].fpos[f].lane <= req_q.data[6:0];
+          code_q[req_code][req_bank].fpos[f].col  <= req_q.data[10:8];
         end
       end
     end
   end
 
+  assign code_o = code_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < CODES; slot++) begin
-        code_q[slot][0] <= '0;
-        code_q[slot][1] <= '0;
+        written_q[slot][0] <= '0;
+        written_q[slot][1] <= '0;
       end
     end else if (write_param) begin
-      code_q <= code_d;
+      for (int unsigned word = 0; word < PARAM_WORDS; word++) begin
+        if (req_q.index == TAB_INDEX_W'(word_index(word))) begin
+          written_q[req_code][req_bank][word] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -381,12 +443,12 @@ module dj_codetab
     return valid && (32'(code) == slot) && (32'(bank) == slot_bank);
   endfunction
 
-  // Port registers. The outputs leave flops that drive nothing inside the unit, so that they can
-  // be placed at the pins. Each loads the next state of the registers behind its old output and
-  // therefore shows the same value in the same cycle. The internal copies of the parameters and
-  // the active bank load under an enable of their own to avoid synthesis merging them with these
-  // flops. Busy compares every counter candidate with zero ahead, so the late hits again only
-  // select.
+  // Port registers. These outputs leave flops that drive nothing inside the unit, so that they
+  // can be placed at the pins. Each loads the next state of the registers behind it and
+  // therefore shows the same value in the same cycle. They are loaded in every cycle and need
+  // no reset. The active bank keeps an internal copy under an enable of its own to avoid
+  // synthesis merging the two. Busy compares every counter candidate with zero ahead, so the
+  // late hits again only select.
   (* keep *) logic ref_base_zero[CODES][2];
   (* keep *) logic ref_inc_zero [CODES][2];
   (* keep *) logic ref_dec_zero [CODES][2];
@@ -409,22 +471,11 @@ module dj_codetab
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_o <= '0;
-      valid_o  <= '0;
-      busy_o   <= '0;
-      for (int unsigned slot = 0; slot < CODES; slot++) begin
-        code_o[slot][0] <= '0;
-        code_o[slot][1] <= '0;
-      end
-    end else begin
-      active_o <= active_d;
-      code_o   <= code_d;
-      for (int unsigned slot = 0; slot < CODES; slot++) begin
-        valid_o[slot] <= bank_valid_d[slot][active_d[slot]];
-        busy_o[slot]  <= !ref_zero_d[slot][!active_d[slot]];
-      end
+  always_ff @(posedge clk_i) begin
+    active_o <= active_d;
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      valid_o[slot] <= bank_valid_d[slot][active_d[slot]];
+      busy_o[slot]  <= !ref_zero_d[slot][!active_d[slot]];
     end
   end
 
@@ -458,10 +509,10 @@ module dj_codetab
     end
   end
 
-  // The write registers load on every request to their region, accepted or not, which keeps
-  // the late ready out of their enables. Only the strobe decides whether the RAM is written.
+  // The write registers load while a request to their region is held, accepted or not, which
+  // keeps enc_busy_i out of their enables. Only the strobe decides whether the RAM is written.
   always_ff @(posedge clk_i) begin
-    if (tab_req_valid_i && (tab_req_i.region == TAB_SHIFT)) begin
+    if (req_write && (req_q.region == TAB_SHIFT)) begin
       shift_waddr_q <= shift_waddr;
       shift_value_q <= shift_value[SHIFT_W-1:0];
       shift_field_q <= shift_field;
@@ -502,10 +553,10 @@ module dj_codetab
   logic [ GEN_WORDS-1:0] gen_word_q;
 
   always_ff @(posedge clk_i) begin
-    if (tab_req_valid_i && (tab_req_i.region == TAB_GEN)) begin
+    if (req_write && (req_q.region == TAB_GEN)) begin
       gen_waddr_q <= GEN_ADDR_W'({req_code, req_bank}) * GEN_ADDR_W'(LANES)
           + GEN_ADDR_W'(gen_lane);
-      gen_data_q  <= tab_req_i.data;
+      gen_data_q  <= req_q.data;
       for (int unsigned word = 0; word < GEN_WORDS; word++) begin
         gen_word_q[word] <= (gen_word == 4'(word));
       end
@@ -567,10 +618,10 @@ module dj_codetab
   logic [      MAX_MB-1:0][DENSE_LANE_WORDS-1:0] dense_word_q;
 
   always_ff @(posedge clk_i) begin
-    if (tab_req_valid_i && (tab_req_i.region == TAB_DENSE)) begin
+    if (req_write && (req_q.region == TAB_DENSE)) begin
       dense_waddr_q <= DENSE_ADDR_W'({req_code, req_bank}) * DENSE_ADDR_W'(DENSE_ROWS)
           + DENSE_ADDR_W'(dense_row);
-      dense_data_q  <= tab_req_i.data;
+      dense_data_q  <= req_q.data;
       for (int unsigned col = 0; col < MAX_MB; col++) begin
         for (int unsigned word = 0; word < DENSE_LANE_WORDS; word++) begin
           dense_word_q[col][word] <= (dense_col == 3'(col)) && (dense_word == 2'(word));
@@ -637,21 +688,40 @@ module dj_codetab
       active_q != $past(active_q) |-> $past(commit_flip)
       && (active_q ^ $past(active_q)) == (CODES'(1) << $past(req_code)));
 
+  request_held_until_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_q |-> tab_req_valid_i && tab_req_i == req_q);
+
+  answered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tab_req_ready_o |-> req_valid_q ##1 !req_valid_q && !tab_req_ready_o);
+
   commit_held_through_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_step_q != '0 |-> req_commit && commit_slot_q == req_code);
+      commit_check_q |-> req_commit && !tab_req_ready_o);
 
   committed_bank_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_flip |=> valid_o[$past(req_code)]);
   // verilog_format: on
 
+  error_only_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tab_rsp_err_o |-> tab_req_ready_o);
+
+  // verilog_format: off
+  hold_only_for_waiting_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enc_hold_o |-> req_write && !tab_req_ready_o && req_in_range && !req_busy
+      && (req_q.region == TAB_GEN || req_q.region == TAB_DENSE));
+  // verilog_format: on
+
   encoder_owns_gen_ram :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_gen |-> !gen_rd_en_i && !enc_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_gen |-> enc_hold_o && !gen_rd_en_i && !enc_busy_i);
 
   encoder_owns_dense_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_dense |-> !dense_rd_en_i && !enc_busy_i);
+      write_dense |-> enc_hold_o && !dense_rd_en_i && !enc_busy_i);
 
   gen_write_clear_of_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_write_q |-> !gen_rd_en_i);
@@ -664,9 +734,12 @@ module dj_codetab
       shift_write_q || gen_write_q || dense_write_q |-> !commit_flip);
 
   for (genvar slot = 0; slot < CODES; slot++) begin : g_port_checks
-    code_port_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        code_o[slot][0] == code_q[slot][0] && code_o[slot][1] == code_q[slot][1]);
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      valid_bank_written_and_checked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          bank_valid_q[slot][bank] |-> words_written(written_q[slot][bank], code_q[slot][bank].n_fix)
+          && params_ok(code_q[slot][bank]));
+    end
 
     valid_port_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
