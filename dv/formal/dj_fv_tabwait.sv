@@ -42,8 +42,9 @@ module dj_fv_tabwait
   // With codes of one information column a codeword can start in the cycle the one two ahead of
   // it moves into the fix register. The one in between then waits in the accumulators, and its
   // move and dense rows can follow the rows of the last codeword.
-  localparam int unsigned DENSE_WAIT = NFIX_MAX + 6;
-  localparam int unsigned ROWS_WAIT = (MIN_KB >= 2) ? 2 : NFIX_MAX + 3;
+  localparam int unsigned DENSE_WAIT = NFIX_MAX + 9;
+  localparam int unsigned LONG_CODE_ROWS_WAIT = 5;
+  localparam int unsigned ROWS_WAIT = (MIN_KB >= 2) ? LONG_CODE_ROWS_WAIT : NFIX_MAX + 6;
   localparam int unsigned SHARED_FIX = (MIN_KB >= 2) ? 0 : 1;
 
   // ST_OPEN is the third state of dj_enc_in
@@ -110,8 +111,10 @@ module dj_fv_tabwait
   logic track_ok;
   logic hold_ok;
 
+  // A codeword can still start two cycles after the write's transfers, because the request
+  // passes the code table's request register and the hold leaves a flop.
   assign hold_ok = !(waiting_q && waiting_data_q && !b_valid && run)
-      || 32'(elapsed_q) <= 32'(row) + 1;
+      || 32'(elapsed_q) <= 32'(row) + 3;
 
   always_comb begin
     if (waiting_q) begin
@@ -181,7 +184,8 @@ module dj_fv_tabwait
   end else begin : g_cover
     tabwait_past_long_code_bound :
     cover property (@(posedge clk_i) rst_ni && waiting_q && waiting_data_q && b_valid
-        && elapsed_q > WAIT_W'(run_z) + 2 && elapsed_q > WAIT_W'(DENSE_WAIT));
+        && elapsed_q > WAIT_W'(run_z) + WAIT_W'(LONG_CODE_ROWS_WAIT)
+        && elapsed_q > WAIT_W'(DENSE_WAIT));
   end
 `else
   par_take_offered :

@@ -5,8 +5,8 @@
 # column, as builds of two partitions do. The generator and dense-row data, the commit check and
 # the list of differing dense rows are free values, so the proof holds for any table contents.
 # In the proof tasks dj_enc_out is replaced by its handshake rules. The proof is unbounded
-# (k-induction over 16 cycles). The window is shorter than the longest wait (18 cycles at
-# Z = 16, 27 with codes of one column), so the invariants in the property module carry it. The longest
+# (k-induction over 16 cycles). The window is shorter than the longest wait (21 cycles at
+# Z = 16, 30 with codes of one column), so the invariants in the property module carry it. The longest
 # wait behind dense rows and behind the rows of a long code, and with codes of one column a wait
 # past the bound of longer codes, are reached by cover with dj_enc_out in place.
 
