@@ -1090,9 +1090,9 @@ sched        dj_sched     an admission takes a hard-decision buffer no frame hol
                           are ready the slot that issued the last pass waits
 llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
                           in opening order with their job and buffer                 k-induction
-tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     64 s,
-tabwait1     dj_codetab,  ``max(Z + 2, 14)`` cycles after its AW and W transfers,    k-induction    53 s
-             dj_enc       or ``max(Z + 11, 14)`` with codes of one information       of 16 cycles
+tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     109 s,
+tabwait1     dj_codetab,  ``max(Z + 5, 17)`` cycles after its AW and W transfers,    k-induction    79 s
+             dj_enc       or ``max(Z + 14, 17)`` with codes of one information       of 16 cycles
                           column, ``Z`` of the last codeword started by then
 ============ ============ ========================================================== ============== ======
 
@@ -1101,11 +1101,11 @@ also running other jobs (load average about 17). The whole target took 4 minutes
 40 seconds, set by the dj_out proof, and the cover runs took 2 to 88 seconds
 each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
-proof passed in 243 s. The tabwait times are from ``dv/formal/run.sh`` runs of
-each of the two proofs alone on one core at a load average of about 35, where
-the cover runs took 94 s and 110 s. The tabwait property module spans three
-units, so the testbench top binds it into dj_ldpc, and its proof wrapper
-connects the three units as dj_ldpc does, without the decoder.
+proof passed in 243 s. The tabwait times are from a later ``make formal`` run
+at a load average of about 20, where the cover runs took 119 s and 71 s. The
+tabwait property module spans three units, so the testbench top binds it into
+dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
+the decoder.
 
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
@@ -1143,7 +1143,11 @@ unbounded proofs need and the testbench checks as well. The dj_sched induction
 runs over 24 cycles, more than the longest iteration bound of its configuration
 (18 cycles with passes of four columns), so a slot that waits for a result no
 run would deliver breaks the bound inside the window. Over 16 cycles the
-induction fails on the iteration bound.
+induction fails on the iteration bound. The tabwait induction runs over 16
+cycles, fewer than the longest wait (21 cycles at Z = 16), which the invariants
+on the encoder pipeline and on starts behind a waiting write carry. The tabwait
+proof also passes over 15 cycles and fails ``tabwait_bound`` over 14, and the
+tabwait1 proof passes over 14.
 
 The properties depend on a queue depth or buffer count only through positions
 and indices, which the solver picks freely, and on the code shape only through
@@ -1220,10 +1224,10 @@ The wait of a table write is checked the same way, with a fault that keeps
     FORMAL_RTL=build/fault-rtl dv/formal/run.sh build/formal-fault tabwait
 
 The run prints ``CHECK formal-tabwait FAIL``. The induction step fails
-``tabwait_bound`` with a write answered after 15 cycles behind eight dense rows,
-and the 16-step base case passes, because such a wait is first complete at step
-25 after reset. A bounded run of the same copy over 30 steps (the proof task
-with ``mode bmc``) fails ``tabwait_bound`` at step 25. With ``g_valid_q`` in
-place of ``dense_read_q``, which holds ``enc_busy_i`` one cycle past the
-generator rows, the bounded run fails at step 20 with a 15-cycle wait behind a
-codeword of 12 rows.
+``tabwait_bound`` with a write still waiting 17 cycles after its transfers
+behind eight dense rows, and the 16-step base case passes, because such a wait
+is first complete at step 26 after reset. A bounded run of the same copy over 32
+steps (the proof task with ``mode bmc``) fails ``tabwait_bound`` at step 26.
+With ``g_valid_q`` in place of ``dense_read_q``, which holds ``enc_busy_i`` one
+cycle past the generator rows, the bounded run fails at step 22 with a write
+still waiting 17 cycles behind a codeword of 12 rows.
