@@ -158,8 +158,10 @@ Index Bits      Field
 ===== ========= =====================================================================
 
 Indices 4 to 7 are reserved: a write there is accepted and ignored. Unused bits
-are ignored. Parameters read as zero after reset, so a bank that was never
-written fails validation.
+are ignored. Parameters are undefined after reset. Each parameter word of each
+bank is marked written by the first accepted ``TAB_DATA`` write to it after
+reset, and only reset clears the mark, so a bank that was never written fails
+validation.
 A list position with parity block column ``m`` and lane ``l`` is codeword bit
 ``(Kb + m)·Z + l``.
 
@@ -205,6 +207,8 @@ of the following holds, and the active bank is then kept.
 * ``q >= Z``
 * ``n_short >= Kb·(Z - q)``
 * ``|F| > 8``, or a listed position with parity block column ``>= Mb`` or lane ``>= Z``
+* a word that the commit uses has not been written since reset. The words used
+  are indices 0 to 3 and ``8 + f`` for every ``f < |F|``.
 
 The shifts, the generator and the dense rows are not checked.
 
@@ -399,10 +403,10 @@ after the first four.
 A host write to the generator or dense-row region of any slot waits while the
 encoder reads those RAMs for a codeword. The encoder starts no new codeword
 while such a write waits, so the write is stored and its write response is
-valid at most ``max(Z + 2, 14)`` cycles after both its AW and W transfers have
+valid at most ``max(Z + 5, 17)`` cycles after both its AW and W transfers have
 been accepted, with ``Z`` of the last codeword the encoder started up to that
 cycle. Where codes with ``Kb = 1`` are streamed, which only a build of two
-partitions accepts, the bound is ``max(Z + 11, 14)``.
+partitions accepts, the bound is ``max(Z + 14, 17)``.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as
@@ -490,8 +494,8 @@ A bank is busy while any job or encoder frame bound to it still holds it, see
 last job or codeword on a bank whose last beat is transferred in cycle T, a
 ``TAB_STATUS`` read sees the bank busy when its AR is transferred in cycle T + 1
 or earlier and free from T + 2 on. A ``TAB_DATA`` write to the bank is refused
-when the later of its AW and W is transferred in cycle T or earlier and
-accepted from T + 1 on.
+when the later of its AW and W is transferred in cycle T - 1 or earlier and
+accepted from T on.
 
 A commit of a slot whose shadow passes validation makes the shadow the active
 bank and the old active bank the shadow. Software learns that a commit is done

@@ -49,10 +49,13 @@ Code parameters
 dj_codetab keeps every bank's parameters in flops and drives all of them on
 ``code_o[slot][bank]``. A bank bound to a job cannot be written, so every unit
 reads a job's parameters from ``code_o`` with the job's slot and bank and may
-register what it needs when the job starts. ``code_o``, ``valid_o``,
+register what it needs when the job starts. The parameter registers are
+themselves the ``code_o`` port registers, and inside the unit they feed only the
+commit check's bank select, which has a cycle of its own. ``valid_o``,
 ``active_o`` and ``busy_o`` leave port registers that drive nothing else inside
-the unit, so they can be placed at the pins. Each is loaded with the next state of
-the internal registers it copies and shows their value in the same cycle.
+the unit, so they can be placed at the pins. Each is loaded in every cycle with
+the next state of the internal registers it copies and shows their value in the
+same cycle.
 Shifts live in a two-port RAM with one row per (slot, bank, column slot) holding
 the ``P x 6`` shifts of that column slot. The row is read in stage I and is available in stage F.
 
@@ -67,21 +70,72 @@ after its read. The shift row is not registered again, because the shift RAM is
 one macro row deep in every build and nothing follows its capture flops inside
 the unit.
 
-A commit is answered three cycles after it reaches dj_codetab. The first cycle
-registers the slot from the request, the second the shadow's parameters behind
-the 16-way bank select, and the third the shadow's validation, a multiply and a
-set of compares. dj_regs holds the request until it is answered, so the slot
-and the shadow cannot change during the check. With the select and the
-validation in one cycle behind the request port, the check missed setup by
-2.34 ns after clock tree synthesis. Split this way, the select and the
-validation each keep more than 4 ns of slack at the slow corner before layout,
-enough for the 1.5 ns of skew in the unit.
+Table requests
+~~~~~~~~~~~~~~
 
-A host write to the shift, generator or dense-row RAM is answered in the cycle
-it is accepted and reaches the RAM in the next cycle, from registers that hold
-its strobe, address, data and word enables. In the first layout of dj_codetab
-the path from ``tab_req_i`` through the request decode into the enables,
-addresses and data of the 28 macros took about 9.4 ns at the slow corner.
+A request from dj_regs is captured in a request register in the cycle it
+arrives (R), in the same way as dj_jobq captures its pushes, and is decoded from
+that register. ``tab_req_ready_o``, ``tab_rsp_err_o`` and ``enc_hold_o`` are
+driven directly by flops, so no path crosses dj_codetab from an input port to an
+output port. With the request decoded straight from ``tab_req_i``, these outputs
+missed their budget by about 1 ns in layout. dj_regs holds the request until it
+sees the ready, which is one cycle after the decision, and keeps driving it in
+that cycle. The valid bit of the request register therefore stays set until the
+end of the cycle in which the ready is high, so that the held request is not
+captured a second time. The register port takes one write at a time, so the
+added cycles cost no throughput.
+
+==================================== ============================= ============== ======================
+Request                              Decided                       Ready high     Takes effect
+==================================== ============================= ============== ======================
+refused write                        R + 1                         R + 2          none
+parameter or shift write             R + 1                         R + 2          end of R + 1
+generator or dense-row write         first cycle from R + 2 with   decision + 1   end of decision + 1
+                                     the RAM free
+commit                               R + 2                         R + 3          end of R + 3
+==================================== ============================= ============== ======================
+
+A write takes effect when it is decided. The parameter registers and the bank
+valid bit change at the end of that cycle, and a RAM is written in the next
+cycle from registers that hold its strobe, address, data and word enables. In the
+first layout of dj_codetab the path from ``tab_req_i`` through the request decode
+into the enables, addresses and data of the 28 macros took about 9.4 ns at the
+slow corner. A commit flips the active bank at the end of the cycle in which its
+ready is high, so ``active_o`` and ``valid_o`` show the new bank from the cycle
+in which BVALID first rises. dj_codetab checks whether the shadow is busy in the
+decision cycle, two cycles after the AW and W transfers.
+
+A commit is answered three cycles after it reaches dj_codetab. The request
+register holds the slot, the next cycle registers the shadow's parameters and
+written flags behind the 16-way bank select, and the third cycle validates them,
+a multiply and a set of compares, into the answer flops. dj_regs holds the
+request until it is answered, so the slot and the shadow cannot change during
+the check. With the select and the validation in one cycle behind the request
+port, the check missed setup by 2.34 ns after clock tree synthesis. Split this
+way, the select and the validation each keep more than 4 ns of slack at the slow
+corner before layout, enough for the 1.5 ns of skew in the unit.
+
+Reset and written flags
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only control state takes the asynchronous reset: the request valid bit, the
+ready, error and hold flops, the commit check flag, the active banks, the bank
+valid bits, the written flags, the reference counts and the RAM strobes. The
+parameter banks (2,128 flops in the shipped build), the request register, the
+commit check's registers, the RAM write and read registers and the port
+registers have no reset. Each of them is read only while a control bit with a
+reset marks it as loaded, except the port registers, which are loaded in every
+cycle, during reset as well.
+
+The parameters are guarded by one written flag per parameter word that a commit
+can use (indices 0 to 3 and 8 to 15) and bank, 192 flags in all. Reset clears
+them and an accepted ``TAB_DATA`` write to a word sets the flag of that word in
+the shadow bank. Nothing else clears a flag. Validation refuses a commit when a
+word it uses, indices 0 to 3 and ``8 + f`` for every ``f < |F|``, has not been
+written, in the same way as a commit that fails the parameter checks. A valid
+bank therefore never exposes a parameter that was not written since reset. The
+list positions from ``|F|`` on may hold any value, and every unit masks them with
+``|F|``.
 
 Each bank has an 8-bit reference count, raised when dj_jobq or the encoder binds
 the bank and lowered when dj_out or the encoder releases it. All four events may
@@ -124,9 +178,10 @@ Job flow
    entry (``cq_push_o``) and the statistics entry (``stat_valid_o``), frees the
    hard-decision buffer (``hd_free_o``) and releases the bank (``release_o``),
    all from flops, and the reference count drops at the end of that cycle. A
-   ``TAB_DATA`` write to the bank whose AW and W transfers are taken in the
-   cycle of the last beat is checked by dj_codetab in the next cycle and is
-   therefore refused. A job with a completion entry starts only while
+   ``TAB_DATA`` write is checked by dj_codetab two cycles after its AW and W
+   transfers, so a write to the bank whose transfers are taken in the cycle
+   before the last beat is refused, and one taken in the cycle of the last beat
+   is accepted. A job with a completion entry starts only while
    ``cq_full_i`` is low and no entry was posted in either of the two cycles
    before, because dj_jobq may take a post through an input register and count
    it in its full flag only two cycles after it was posted. ``idle_o`` stays low
@@ -501,29 +556,34 @@ Host writes
 ~~~~~~~~~~~
 
 The generator and dense-row RAMs are single-ported, and the encoder has them
-first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM is
-waiting, and the encoder then starts no new codeword. ``enc_busy_i`` is high
-while generator rows of a codeword are being read, while dense rows are still
-to be read and in the cycle a codeword moves into the fix register, so the write
-is accepted at the gap between two codewords, and its response follows. The
-write lands in the next cycle, which is free of encoder reads, because a
+first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM that
+passed its range and busy checks is waiting, from the cycle after that check,
+and the encoder then starts no new codeword. ``enc_busy_i`` is high while
+generator rows of a codeword are being read, while dense rows are still to be
+read and in the cycle a codeword moves into the fix register. The write is
+accepted only in a cycle in which the hold is already up, so it is accepted at
+the gap between two codewords, and its response follows. The write lands in the
+cycle after acceptance, which is free of encoder reads, because a
 generator read follows a start by one cycle and a dense-row read follows the
 move by one cycle. A read that is still in flight when ``enc_busy_i`` falls is not
 disturbed, because the RAM wrapper takes the macro output by the edge that
 accepts the write and holds it until the next read, and the dj_codetab port register takes
 it from there one cycle later.
 
-The wait is counted from the cycle in which the later of the AW and W transfers
-is accepted. The hold acts from the next cycle, so the last codeword to start
-may start in that cycle, and its ``Z`` generator reads end ``Z`` cycles later.
+The wait is counted from the cycle ``A`` in which the later of the AW and W
+transfers is accepted. The request reaches dj_codetab in cycle ``A + 1`` and is
+checked in ``A + 2``, and the hold acts from ``A + 3``. The last codeword to start
+may therefore start in ``A + 2``, and its ``Z`` generator reads end ``Z`` cycles
+later.
 The codeword before it, if still in the pipeline, fills the accumulators at most
 four cycles after that start. A codeword starts behind another only while the
 fix register is free, so that one moves at once and reads its dense rows, at
 most eight, in the following cycles. The last codeword cannot move before the
 fix register is free again, which takes the end of those reads, three cycles of
 read pipeline and the output's take of the parity, so ``enc_busy_i`` is low in
-between. The write is accepted in the first cycle with ``enc_busy_i`` low, and
-its response is valid one cycle later.
+between. The write is accepted in the first cycle from ``A + 3`` with
+``enc_busy_i`` low, its ready is high in the next cycle, and its response is
+valid one cycle after that.
 
 This relies on two starts being at least ``Kb + 3`` cycles apart, the shortest
 intake of a codeword, so that with ``Kb`` of 2 or more the codeword two ahead of
@@ -537,14 +597,14 @@ follow the rows of the last codeword.
 ================================ ================ =======================
 Build                            Kb of its codes  Longest wait (cycles)
 ================================ ================ =======================
-four partitions, as shipped      2 or more        ``max(Z + 2, 14)``
-two partitions                   1 or more        ``max(Z + 11, 14)``
+four partitions, as shipped      2 or more        ``max(Z + 5, 17)``
+two partitions                   1 or more        ``max(Z + 14, 17)``
 ================================ ================ =======================
 
 SymbiYosys proves both figures on a build of 16 lanes for any input stream,
 output backpressure and table contents (``make formal``, proofs tabwait and
 tabwait1, under Formal proofs in the Darjeeling-LDPC verification plan). Its
-covers reach both terms of ``max(Z + 2, 14)``, and with ``Kb = 1`` a wait
+covers reach both terms of ``max(Z + 5, 17)``, and with ``Kb = 1`` a wait
 longer than that.
 
 Storage

@@ -1091,8 +1091,8 @@ sched        dj_sched     an admission takes a hard-decision buffer no frame hol
 llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
                           in opening order with their job and buffer                 k-induction
 tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     64 s,
-tabwait1     dj_codetab,  ``max(Z + 2, 14)`` cycles after its AW and W transfers,    k-induction    53 s
-             dj_enc       or ``max(Z + 11, 14)`` with codes of one information       of 16 cycles
+tabwait1     dj_codetab,  ``max(Z + 5, 17)`` cycles after its AW and W transfers,    k-induction    53 s
+             dj_enc       or ``max(Z + 14, 17)`` with codes of one information       of 16 cycles
                           column, ``Z`` of the last codeword started by then
 ============ ============ ========================================================== ============== ======
 
