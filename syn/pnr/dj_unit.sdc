@@ -15,7 +15,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # where the unit has no such run. The final report times every run against its own routed
 # tree as well.
 set latencies {
-  dj_regs    {0.592 0.271}
+  dj_regs    {0.605 0.277}
   dj_codetab {4.924 2.839}
   dj_jobq    {0.658 0.298}
   dj_stats   {0.709 0.400}
@@ -23,7 +23,7 @@ set latencies {
   dj_synd    {0.840 0.403}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.262 0.563}
-  dj_mexch:DJ_CFG_L8  {1.134 0.502}
+  dj_mexch:DJ_CFG_L8  {1.044 0.475}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
   dj_llrin:DJ_CFG_L24 {2.275 1.375}
 }
