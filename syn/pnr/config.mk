@@ -78,9 +78,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter dj_sched dj_synd dj_jobq dj_mexch,$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 endif
-# The dj_out macros are placed in two columns along the side edges, so the side pins are
-# kept off the spans in front of the macro pairs.
-ifeq ($(PNR_UNIT),dj_out)
+# The dj_out and dj_llrin macros are placed in two columns along the side edges, so the
+# side pins are kept off the spans in front of the macro pairs.
+ifneq ($(filter dj_out dj_llrin,$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 endif
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl

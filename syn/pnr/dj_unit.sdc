@@ -27,7 +27,7 @@ set latencies {
   dj_part:DJ_CFG_L4   {1.262 0.563}
   dj_mexch:DJ_CFG_L8  {1.134 0.502}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
-  dj_llrin:DJ_CFG_L24 {2.275 1.375}
+  dj_llrin:DJ_CFG_L16 {2.132 1.322}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG
 set key $unit

@@ -183,3 +183,95 @@ if {$::env(DESIGN_NAME) eq "dj_out"} {
     }
   }
 }
+
+# The macro placer finds no arrangement for the 12 macros of the 16-lane dj_llrin, so they
+# are placed here in two columns of back-to-back pairs as in dj_out, the left column holding
+# RAMs 0 and 1 and the right one RAMs 2 and 3. The write data of a word column goes to all
+# four RAMs, so the pin edges of one word column face the same band of cells in both
+# columns. The last word column, which is only partly used, faces the outer bands.
+if {$::env(DESIGN_NAME) eq "dj_llrin"} {
+  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+  set macros [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {![[$inst getMaster] isBlock]} continue
+    regsub -all {\\} [$inst getName] {} plain
+    if {![regexp {^g_ram\[(\d+)\]\.u_ram\.g_macros\.g_row\[0\]\.g_col\[(\d+)\]} $plain -> ram col]} {
+      error "dj_llrin macro $plain is not in one row of a RAM"
+    }
+    dict set macros $ram,$col [$inst getName]
+  }
+  set word_cols [expr {[dict size $macros] / 4}]
+  if {$word_cols < 2 || [dict size $macros] != 4 * $word_cols} {
+    error "dj_llrin macro placement expects 4 RAMs of 2 or more macros, found [dict size $macros] macros"
+  }
+  set master [[[ord::get_db_block] findInst [dict get $macros 0,0]] getMaster]
+  set width [expr {[$master getWidth] / double($dbu)}]
+  set height [expr {[$master getHeight] / double($dbu)}]
+
+  # each column from the bottom up, lower and upper macro of every pair
+  proc dj_llrin_column {macros lower upper word_cols} {
+    set last [expr {$word_cols - 1}]
+    set column [list [dict get $macros $lower,$last]]
+    for {set col 0} {$col < $last} {incr col} {
+      lappend column [dict get $macros $lower,$col] [dict get $macros $upper,$col]
+    }
+    lappend column [dict get $macros $upper,$last]
+    return $column
+  }
+
+  set pair [expr {2 * $height + 2 * $halo_y}]
+  set spare [expr {$::env(RTLMP_FENCE_UY) - $::env(RTLMP_FENCE_LY) - $word_cols * $pair}]
+  if {$spare < 0} {
+    error "dj_llrin macro columns do not fit the fence"
+  }
+  set outer [expr {0.1 * $spare}]
+  set inner [expr {0.8 * $spare / ($word_cols - 1)}]
+
+  # Metal2 pins on their tracks, rows on the row grid
+  proc dj_llrin_align_x {x dbu} {
+    set pitch 420
+    set phase 200
+    set units [expr {round($x * $dbu)}]
+    return [expr {($units - $phase + $pitch - 1) / $pitch * $pitch + $phase}]
+  }
+  set row_height [[[lindex [[ord::get_db_block] getRows] 0] getSite] getHeight]
+  set columns [list \
+    [dj_llrin_align_x $::env(RTLMP_FENCE_LX) $dbu] [dj_llrin_column $macros 0 1 $word_cols] \
+    [expr {[dj_llrin_align_x [expr {$::env(RTLMP_FENCE_UX) - $width}] $dbu] - 420}] \
+    [dj_llrin_column $macros 2 3 $word_cols]]
+
+  # The upper macro of a pair sits a whole number of rows above the lower one, just under
+  # two halos, so that their halos overlap and leave no room for a side pin between them.
+  set pair_rows [expr {int(($height + 2 * $halo_y) * $dbu / $row_height)}]
+  foreach {column_units column} $columns {
+    set y [expr {$::env(RTLMP_FENCE_LY) + $outer}]
+    foreach {lower upper} $column {
+      set row_units [expr {[$core yMin] + round(($y * $dbu - [$core yMin]) / $row_height) * $row_height}]
+      foreach name [list $lower $upper] orient {R0 MX} {
+        place_macro -macro_name $name \
+          -location [list [expr {$column_units / double($dbu)}] [expr {$row_units / double($dbu)}]] \
+          -orientation $orient -exact
+        set inst [[ord::get_db_block] findInst $name]
+        $inst setPlacementStatus LOCKED
+
+        # the halo that the macro placer would leave around it
+        set box [$inst getBBox]
+        odb::dbBlockage_create [ord::get_db_block] \
+          [expr {max([$core xMin], [$box xMin] - round($halo_x * $dbu))}] \
+          [expr {max([$core yMin], [$box yMin] - round($halo_y * $dbu))}] \
+          [expr {min([$core xMax], [$box xMax] + round($halo_x * $dbu))}] \
+          [expr {min([$core yMax], [$box yMax] + round($halo_y * $dbu))}]
+        set row_units [expr {$row_units + $pair_rows * $row_height}]
+      }
+      set y [expr {$row_units / double($dbu) - $pair_rows * $row_height / double($dbu) + $height + $inner}]
+    }
+  }
+
+  # The area check of the macro placer counts a macro both as an instance and under its
+  # halo blockage, which overfills the fence, so the fence is opened to the whole core. No
+  # macro is left for the placer to move.
+  set ::env(RTLMP_FENCE_LX) $core_lx
+  set ::env(RTLMP_FENCE_LY) $core_ly
+  set ::env(RTLMP_FENCE_UX) $core_ux
+  set ::env(RTLMP_FENCE_UY) $core_uy
+}

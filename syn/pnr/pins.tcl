@@ -1,8 +1,8 @@
 # The dj_out macros stand in two columns across the left and right edges, and their Metal3
 # blockage leaves a pin in front of a macro pair no way into the core but around the pair.
 # Those spans of both side edges take no pins, so the side pins enter the cell bands
-# between the pairs.
-if {$::env(DESIGN_NAME) eq "dj_out"} {
+# between the pairs. The dj_llrin macros stand in the same columns.
+if {$::env(DESIGN_NAME) in {dj_out dj_llrin}} {
   # the placement blockages are the macros with their halos
   set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
   set spans {}
@@ -29,7 +29,7 @@ if {$::env(DESIGN_NAME) eq "dj_out"} {
       lappend excludes -exclude [format "%s:%.2f-%.2f" $edge $low $high]
     }
   }
-  puts "dj_out pin exclusions $excludes"
+  puts "$::env(DESIGN_NAME) pin exclusions $excludes"
   set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] $excludes]
   return
 }

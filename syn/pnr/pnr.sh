@@ -10,15 +10,15 @@ export TMPDIR=/tmp
 
 # units in order of value, each with its CFG from dj_pnr_pkg where the shipped size cannot
 # finish in about three hours (dj_part at 10 lanes, dj_enc at 16, dj_mexch at 24 and dj_llrin
-# at 80 were still in detailed routing after 100 minutes). dj_llrin at 20 lanes stops the
-# global router on a heap underflow and at 16 finds no macro arrangement.
+# at 80 were still in detailed routing after 100 minutes, dj_llrin at 24 after 51 minutes).
+# dj_llrin runs at 16 lanes, the fewest at which its RAMs are still SRAM macros.
 all_units=(
   dj_part:DJ_CFG_L4
   dj_regs
   dj_codetab
   dj_jobq
   dj_stats
-  dj_llrin:DJ_CFG_L24
+  dj_llrin:DJ_CFG_L16
   dj_enc:DJ_CFG_L8
   dj_out
   dj_synd
