@@ -51,12 +51,12 @@ export CORE_UTILIZATION = 35
 ifeq ($(PNR_UNIT),dj_codetab)
 export CORE_UTILIZATION = 50
 endif
+# At 20 and 24 lanes the global router of the installed OpenROAD stopped on a heap underflow
+# (GRT-0183) while it rerouted the macro read data nets for the repair that follows global
+# routing. The 16-lane dj_llrin keeps that repair, which it passes, because its gearbox
+# nets detour around the macro pairs and miss setup by 2.75 ns at global routing without it.
 ifeq ($(PNR_UNIT),dj_llrin)
 export CORE_UTILIZATION = 40
-# The global router of the installed OpenROAD stops on a heap underflow while it reroutes
-# the macro read data nets for the repair that follows global routing (GRT-0183, at 20 and
-# at 24 lanes), so dj_llrin goes to detailed routing with the repair of the clock tree step.
-export SKIP_INCREMENTAL_REPAIR = 1
 endif
 # dj_out failed global routing with congestion at 40% around its macro field, so it gets
 # more room for the routes between its 12 macros and the pins of its 320-bit hard-decision port.
