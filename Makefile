@@ -23,7 +23,7 @@ PYTHON ?= python3
 # with the synchronized reset so that nothing is ready while the block is in reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module dj_build_top
 
-.PHONY: all lint elab test test-shift test-ram test-model accuracy cases syn-part mutants mutants-ci mutants-equiv clean
+.PHONY: all lint elab test test-shift test-ram test-model accuracy cases syn-part mutants mutants-ci clean
 
 all: lint elab test
 
@@ -92,9 +92,6 @@ mutants:
 
 mutants-ci:
 	@dv/mutants/run.sh $(BUILD_DIR)/mutants ci
-
-mutants-equiv:
-	@dv/mutants/equiv.sh $(BUILD_DIR)/mutants-equiv
 
 clean:
 	rm -rf $(BUILD_DIR)

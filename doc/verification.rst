@@ -618,13 +618,22 @@ Results
 The CI run of the units whose own tests pass covered all 32 rows in one schema
 build of the shipped testbench, in 199 s. 30 rows were killed, M22 by test
 ``out_stall_full``, M17 by ``shortened`` and six (M09, M10, M20, M26, M27, M29)
-by the progress watchdog. The other two rows are listed below.
+by the progress watchdog. That run came before the code-table request was
+registered. M02 then followed its line from the default of ``tab_req_ready_o``
+to the default of ``req_answer``, which loads the ready flop, and was run on its
+own on the p2 build, with seeds 1 and 2, both in a copy of its own and in the
+schema form behind ``+MUTANT=M02``. The test passes on the same builds without
+the fault.
 
 ===== ============ =============== ================ ===============================================
-Row   Unit         Test            Verdict          Reason
+Row   Unit         Test            Verdict          Result
 ===== ============ =============== ================ ===============================================
-M02   dj_codetab   tab_range       EQUIVALENT       ready high without a request, read only with a
-                                                    valid, proved by eqy
+M02   dj_codetab   tab_range       KILLED           p2 build: the ready flop rises without a
+                                                    request and assertion ``answered_once`` fails
+                                                    at 75 ns. With assertion stops ignored
+                                                    (``+verilator+error+limit``), the test fails
+                                                    its own check, because a table write that
+                                                    must be refused is answered with RESP_OKAY
 M36   dj_enc_in    enc_length      WAIVED           a committed code has Z at most L, so a column
                                                     needs at most L bits and both arms of the
                                                     ready compare agree
@@ -656,22 +665,12 @@ single schema build of a fresh tree, and its effect was not measured.
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``make mutants-equiv`` runs every proof in ``dv/mutants/eqy`` with eqy. Each
-proof runs in a folder of its own, with the tree as it is under ``gold/`` and the
-tree with its row applied under ``gate/``. The designs are read with
-``SYNTHESIS`` defined, so the SRAM macros are boxes whose inputs are compared,
-and the library clock gate is read as a functional model so that gated registers
-become registers with an enable (``formalff -declockgate``). A proof passes only
-when every partition is proved. An unproved or undecided partition, or a run past
-``EQUIV_TIMEOUT``, fails the target. Each process is limited to
-``EQUIV_MEMORY_MB`` of memory (6,000 by default).
-
-===== ========================================================== =========================================
-Row   Scope                                                      Result
-===== ========================================================== =========================================
-M02   dj_regs and dj_codetab connected as in the top level        proved, 212 partitions, 10 minutes with
-      (``dv/mutants/eqy/dj_tab_pair.sv``), shipped configuration  one job at 4,000 MB on a loaded machine
-===== ========================================================== =========================================
+No row is waived as equivalent, so no equivalence proof is kept. M02 was
+proved equivalent with eqy while it changed the default of ``tab_req_ready_o``,
+because dj_regs reads that port only while its request is valid. Since the
+answers of the code table leave flops, the same fault raises the ready flop
+in idle cycles, and a request can then be answered before dj_codetab has
+decided it.
 
 M17 (the intake gearbox append select) is not equivalent. An append that finds
 entries left over from the previous beat clears them, so a column word that
@@ -1053,9 +1052,8 @@ signals and some tracking registers. Without ``FORMAL`` the same module
 compiles the concurrent form of each property (``disable iff``, ``|->``), and
 the top-level testbench binds it as well, so every top-level test checks the
 properties on the shipped configuration. The proofs read the RTL with
-``SYNTHESIS`` defined, as the equivalence proofs do, so the units' own
-assertions are left out and the library clock gate is read as a functional
-model.
+``SYNTHESIS`` defined, so the units' own assertions are left out and the
+library clock gate is read as a functional model.
 
 Queues are checked with a tracked element. The solver picks one push (or two in
 dj_fifo) and the data it carries, and the tracking registers count the entries
