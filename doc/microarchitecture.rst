@@ -872,18 +872,17 @@ Deadlines (ns)           Path
 ======================== ===============================================================
 3.0, 4.9                 dj_jobq ``full_o``, dj_regs ``sq_push_o``
 1.5, 4.0                 dj_jobq ``cq_count_o``, dj_regs ``cq_pop_o``
-3.0, 7.0                 dj_regs ``tab_req_o``, dj_codetab ``tab_req_ready_o``,
-                         ``tab_rsp_err_o`` and ``enc_hold_o``
 2.5, 5.0                 ``s_llr_i``, dj_llrin ``job_ready_o``
 3.0, 5.0, 5.5, 5.0       dj_llrin ``frame_valid_o``, dj_sched ``adm_valid_o``,
                          ``frame_ready_o`` and ``idle_o``
 3.0, 6.5                 dj_part ``sign_o``, dj_synd ``sign_o``
 ======================== ===============================================================
 
-The statistics read address and enable, the statistics read data, the encoder
-error events and the encoder bank binding and release leave flops, so
-``stats_addr_o`` and ``stats_rd_o`` of dj_regs, ``rd_data_o`` of dj_stats and
-``stray_err_o``, ``code_err_o``, ``len_err_o``, ``acquire_o``,
+The answers of the code table, the statistics read address and enable, the
+statistics read data, the encoder error events and the encoder bank binding and
+release leave flops, so ``tab_req_ready_o``, ``tab_rsp_err_o`` and
+``enc_hold_o`` of dj_codetab, ``stats_addr_o`` and ``stats_rd_o`` of dj_regs,
+``rd_data_o`` of dj_stats and ``stray_err_o``, ``code_err_o``, ``len_err_o``, ``acquire_o``,
 ``acquire_code_o``, ``acquire_bank_o``, ``release_o``, ``release_code_o`` and
 ``release_bank_o`` of dj_enc are in the flop class, and so are the bank
 binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
