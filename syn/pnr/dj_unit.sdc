@@ -19,7 +19,7 @@ set latencies {
   dj_codetab {4.924 2.839}
   dj_jobq    {0.658 0.298}
   dj_stats   {0.709 0.400}
-  dj_out     {2.011 0.941}
+  dj_out     {2.065 0.959}
   dj_synd    {0.840 0.403}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.262 0.563}
