@@ -22,7 +22,7 @@ set latencies {
   dj_out     {2.065 0.959}
   dj_synd    {0.840 0.403}
   dj_sched   {0.403 0.182}
-  dj_part:DJ_CFG_L4   {1.262 0.563}
+  dj_part:DJ_CFG_L4   {1.263 0.613}
   dj_mexch:DJ_CFG_L8  {1.044 0.475}
   dj_enc:DJ_CFG_L8    {1.836 1.045}
   dj_llrin:DJ_CFG_L16 {2.132 1.322}
