@@ -910,6 +910,19 @@ and is given its block budget of 2.5 ns plus the wire. The synchronized reset
 leaves the synchronizer flop at the top level and is given the flop class, the
 wire and 1.0 ns for a top-level reset tree, 3.5 ns in all.
 
+A unit whose reset misses recovery with the stock buffering is released one
+cycle later by a reset stage of its own, a ``dj_rst_sync`` with one stage whose
+flop alone takes the unit's ``rst_ni``. Every other flop of the unit is reset by
+that stage, and its tree has the whole period. Assertion still acts at once.
+dj_out has such a stage, because its reset net crosses a die sized to 12 macros.
+With the stock buffering the net took 6.4 ns from the port to the farthest
+flop, and recovery was missed by 0.15 ns at the slow corner. In the extra cycle dj_out holds every output at
+its reset value, which is the value it shows in its first cycle after release
+anyway. The units that feed it have no job to send in that cycle, and an
+assertion in dj_out checks that no admission, result or hard-decision write
+arrives while the stage holds reset. No port of the block can therefore tell
+the difference.
+
 The minimum delays split hold at the clock edge. A sender holds its port
 until the edge of its latency figure (output delay 0 ns) and a receiver counts
 on no more (input delay 0 ns). Because the figure is the latest clock pin of

@@ -54,6 +54,20 @@ module dj_out
     ST_DRAIN
   } state_e;
 
+  // local reset stage
+  logic rst_n;
+
+  // The reset net of this unit crosses a die sized to its macros and misses recovery when it is
+  // buffered from the block synchronizer, so the unit is released by a flop of its own a cycle
+  // later. Its outputs hold their reset values in that cycle.
+  dj_rst_sync #(
+      .STAGES(1)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // order list
   logic                       list_valid;
   dj_adm_t                    list_head;
@@ -65,7 +79,7 @@ module dj_out
       .DEPTH (LIST_DEPTH)
   ) u_list (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .push_valid_i(adm_valid_i),
       .push_ready_o(adm_ready_o),
       .push_data_i (adm_i),
@@ -88,8 +102,8 @@ module dj_out
   assign head_buf = list_head.hd_buf[BUF_W-1:0];
   assign free_buf = hd_free_buf_o[BUF_W-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       done_q <= '0;
     end else begin
       if (hd_free_o) begin
@@ -125,7 +139,7 @@ module dj_out
         .WRITE_MASK(1'b0)
     ) u_hd_ram (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (rst_n),
         .re_i   (rd_en[part]),
         .raddr_i(rd_addr),
         .rdata_o(rd_data[part]),
@@ -176,8 +190,8 @@ module dj_out
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cpl_q <= '0;
     end else if (start) begin
       cpl_q <= head_cpl;
@@ -260,8 +274,8 @@ module dj_out
     assign rd_en[part] = fire && (item_part == PART_W'(part));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q      <= ST_IDLE;
       col_q        <= '0;
       short_left_q <= '0;
@@ -316,8 +330,8 @@ module dj_out
   logic               b_first_q;
   logic               b_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_part_q  <= '0;
       b_lo_q    <= '0;
@@ -337,8 +351,8 @@ module dj_out
   end
 
   // the word lands one cycle after stage b, so its partition is kept for stage w
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       w_part_q <= '0;
     end else if (b_valid_q && b_ready) begin
       w_part_q <= b_part_q;
@@ -357,7 +371,7 @@ module dj_out
   ) u_pack (
       .clk_i       (clk_i),
       .test_en_i   (test_en_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .b_valid_i   (b_valid_q),
       .b_ready_o   (b_ready),
       .b_lo_i      (b_lo_q),
@@ -395,8 +409,8 @@ module dj_out
   logic [  SLOT_W-1:0] release_code_q;
   logic                release_bank_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       hd_free_q      <= 1'b0;
       hd_free_buf_q  <= '0;
       cq_push_q      <= 1'b0;
@@ -439,8 +453,8 @@ module dj_out
   assign adm_buf  = adm_i.hd_buf[BUF_W-1:0];
   assign adm_push = adm_valid_i && adm_ready_o && !adm_i.job.reject;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       listed_q <= '0;
     end else begin
       if (hd_free_o) begin
@@ -467,71 +481,76 @@ module dj_out
     assert (NFIX_MAX == 2 ** $clog2(NFIX_MAX));
   end
 
+  // an input taken while the stage still holds reset would be lost
+  stage_inputs_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rst_n |-> !adm_valid_i && !done_valid_i && hd_we_i == '0);
+
   // the formatter breaks system calls inside properties
   // verilog_format: off
   out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       m_out_o.tvalid && !m_out_ready_i |=> $stable(m_out_o));
 
   adm_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       adm_valid_i && !adm_ready_o |=> adm_valid_i && $stable(adm_i));
 
   list_head_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       state_q != ST_IDLE |-> list_valid && $stable(list_head));
   // verilog_format: on
 
   adm_buf_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       adm_valid_i && !adm_i.job.reject |-> 32'(adm_i.hd_buf) < BUFS);
 
   adm_buf_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) adm_push |-> !listed_q[adm_buf]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) adm_push |-> !listed_q[adm_buf]);
 
   list_pop_only_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) list_pop |-> list_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) list_pop |-> list_valid);
 
   list_not_over :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       32'(list_count) <= LIST_DEPTH && (adm_ready_o == (32'(list_count) < LIST_DEPTH)));
 
   result_for_listed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       done_valid_i |-> 32'(done_i.hd_buf) < BUFS && listed_q[done_buf] && !done_q[done_buf]);
 
   write_before_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       hd_we_i != '0 |-> (hd_we_i & ~write_open()) == '0);
 
   read_only_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rd_en != '0 |-> !list_head.job.reject && done_q[head_buf] && listed_q[head_buf]);
 
   free_by_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       hd_free_o |-> listed_q[free_buf] && done_q[free_buf]);
 
   cq_post_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cq_push_o |-> !cq_full_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) cq_push_o |-> !cq_full_i);
 
   start_with_output_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> pack_idle);
+  assert property (@(posedge clk_i) disable iff (!rst_n) start |-> pack_idle);
 
   idle_pipeline_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       state_q == ST_IDLE |-> !b_valid_q && pack_idle);
 
   // verilog_format: off
   posts_after_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       last_xfer |=> stat_valid_o && hd_free_o == !$past(list_head.job.reject)
           && release_o == !$past(list_head.job.reject) && cq_push_o == $past(list_head.job.cpl)
           && hd_free_buf_o == $past(list_head.hd_buf) && cq_entry_o == $past(m_out_o.tuser));
   // verilog_format: on
 
   posts_only_after_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       hd_free_o || cq_push_o || stat_valid_o || release_o
       |-> state_q == ST_IDLE && $past(last_xfer));
 `endif

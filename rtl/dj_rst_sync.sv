@@ -12,17 +12,23 @@ module dj_rst_sync #(
     if (!rst_ni) begin
       sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      sync_q <= STAGES'({sync_q, 1'b1});
     end
   end
 
   assign rst_no = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  initial assert (STAGES >= 2);
+  // A single stage is only for a reset that already leaves a synchronizer in this clock domain,
+  // whose release cannot be metastable. It delays release by one cycle.
+  logic [STAGES:0] chain;
+
+  assign chain = {sync_q, rst_ni};
+
+  initial assert (STAGES >= 1);
 
   release_after_stages :
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(sync_q[STAGES-2]));
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(chain[STAGES-1]));
 `endif
 
 endmodule
