@@ -45,6 +45,14 @@ module dj_fv_out_top
   reset_first :
   assume property (@(posedge clk_i) !init_q || !rst_ni);
 
+  // dj_out leaves reset a cycle after the units that feed it, which send nothing in that cycle
+  logic rst_q;
+
+  always_ff @(posedge clk_i) rst_q <= rst_ni;
+
+  quiet_after_reset :
+  assume property (@(posedge clk_i) rst_q || (!adm_valid_i && !done_valid_i && hd_we_i == '0));
+
   // The table is held constant, because a bank bound to a job cannot be written. Every bank a
   // job can name passed commit validation.
   (* anyconst *) dj_code_t code[8][2];
