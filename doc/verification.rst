@@ -20,8 +20,9 @@ It keeps the state that is visible at the ports and nothing of the pipeline.
 ================== ==========================================================================
 State              Model
 ================== ==========================================================================
-code table         8 slots of two banks, every region as written, a valid bit and a
-                   reference count per bank, the active bank number per slot
+code table         8 slots of two banks, every region as written, a written flag per
+                   parameter word, a valid bit and a reference count per bank, the active
+                   bank number per slot
 ITER_LIMIT         reset value 8, writes of 0 refused
 job queue          jobs in push order, each bound at the push to its bank, limit, mode,
                    early-termination and completion bits, or marked as a reject job
@@ -338,6 +339,18 @@ t_tab_commit_bind    commits of one slot alternating two codes, each behind a sp
                      be reached. The block takes no push before the commit's response
                      has been transferred, so pushes are checked only from the cycle
                      after it
+t_tab_written        both banks of every slot loaded, then a reset. Each of parameter    table
+                     words 0 to 3 left out on its own slot, in both banks, with the
+                     other three slots written before any commit. The last list word
+                     left out and then written. Indices 4 to 7 and a position past
+                     ``|F|`` left out, and ``|F| = 0``. A commit right after the reset
+                     and after words 0 to 7 alone. After a second reset each left-out
+                     word written only at index 16 above it, at index 4080 above it and
+                     in a region from 4 to 7, and the last list word written only while
+                     its bank was busy. Every commit is checked for its response,
+                     ERR_STATUS and all of TAB_STATUS, a refused commit on a slot
+                     without a valid bank is followed by a reject job, and every slot
+                     that commits decodes a noiseless and a noisy frame
 t_edge_sq            32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
                      cycle after a response. The push after the one that fills the
                      queue, offered right after its response or right after a count

@@ -18,6 +18,7 @@ GEN_WORDS = 14
 GEN_STRIDE = 16
 DENSE_WORDS = 3
 TAB_SIZE = 4096
+PARAM_WORDS = 8 + NFIX_MAX
 BEAT_LLRS = 64
 ENC_BEAT_BITS = 128
 
@@ -385,6 +386,7 @@ def decode(code, lam, parts, msg_w, k, full, limit, early, fixed=True, approx=Fa
 class Bank:
     def __init__(self):
         self.words = np.zeros((4, TAB_SIZE), np.uint32)
+        self.written = np.zeros(PARAM_WORDS, bool)
         self.valid = False
         self.refs = 0
         self.code = None
@@ -450,13 +452,25 @@ class Block:
         if region == SHIFT and (data & 0x7F) >= self.lanes:
             return False
         bank.words[region, index] = data & 0xFFFFFFFF
+        if region == PARAM:
+            bank.written[index] = True
         bank.valid = False
         bank.code = None
         return True
 
+    @staticmethod
+    def params_written(bank):
+        """True when words 0 to 3 and the list words below |F| were written since reset."""
+        if not bank.written[:4].all():
+            return False
+        nfix = min(int(bank.words[PARAM, 3]) & 0xF, NFIX_MAX)
+        return bool(bank.written[8 : 8 + nfix].all())
+
     def commit(self, slot):
         bank = self.shadow(slot)
-        params = Params(bank.words[PARAM, :16])
+        if not self.params_written(bank):
+            return False
+        params = Params(bank.words[PARAM, :PARAM_WORDS])
         if not params.valid(self.lanes, self.parts):
             return False
         if bank.code is None:

@@ -370,6 +370,44 @@ def test_block():
     check((user >> 8) & 1 == 1 and user & 0x1F == 31, "short all-zero frame runs to the limit")
 
 
+def test_written():
+    case = dj_model.load_case(CASES, "s8")
+    words = dj_model.image_words(case)
+    param = {index: data for region, index, data in words if region == dj_model.PARAM}
+    nfix = len(case["fpos"])
+    check(nfix > 1, "s8 has more than one listed position")
+
+    def load(block, slot, skip=()):
+        for region, index, data in words:
+            if region != dj_model.PARAM or index not in skip:
+                check(block.tab_write(slot, region, index, data), "image write")
+
+    # each of words 0 to 3 and the last list word left out, on its own slot
+    block = dj_model.Block(80, 4, 5)
+    for slot, index in enumerate((0, 1, 2, 3, 8 + nfix - 1)):
+        load(block, slot, (index,))
+        check(not block.commit(slot), "commit with parameter word %d not written" % index)
+        check(block.active[slot] == 0 and not block.active_bank(slot).valid, "active bank kept")
+        check(block.tab_write(slot, dj_model.PARAM, index, param[index]), "missing word written")
+        check(block.commit(slot), "commit once parameter word %d is written" % index)
+
+    # reserved indices and unlisted positions are not needed
+    load(block, 5, (4, 5, 6, 7))
+    check(block.commit(5), "commit without indices 4 to 7")
+    check(not block.slots[5][1].written[8 + nfix :].any(), "unlisted positions not written")
+
+    # refused writes set no flag, and reset clears every flag
+    check(not block.tab_write(6, dj_model.PARAM, 16, 0), "index 16 is out of range")
+    check(not block.slots[6][1].written.any(), "refused write set a flag")
+    load(block, 7)
+    check(block.slots[7][1].written[:4].all(), "flags set by the image")
+    block.reset()
+    check(not block.commit(7), "commit after reset with nothing written")
+    check(not any(bank.written.any() for slot in block.slots for bank in slot), "flags cleared by reset")
+    load(block, 7)
+    check(block.commit(7), "commit after the image is written again")
+
+
 def test_server():
     lines = ["reset", "image s8", "limit 5"]
     case = dj_model.load_case(CASES, "s8")
@@ -587,6 +625,7 @@ def run_all():
     test_requantize()
     test_codes()
     test_block()
+    test_written()
     test_server()
     test_encoder_requests()
     test_server_encoder()

@@ -57,6 +57,10 @@ class dj_tab_tests;
   dj_reg_write bind_spoil[$];
   longint unsigned bind_cycle;
 
+  // tab_written, the testbench view of TAB_STATUS
+  bit slot_valid[8];
+  bit shadow_busy[8];
+
   bit feeding;
   bit feeder_running;
   bit traffic_on;
@@ -76,6 +80,7 @@ class dj_tab_tests;
       "tab_traffic_enc": t_enc();
       "tab_traffic_dec": t_dec();
       "tab_commit_bind": t_bind();
+      "tab_written": t_written();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1130,5 +1135,252 @@ class dj_tab_tests;
     env.read_err(errors);
     if (errors != wanted) tb_fail($sformatf("ERR_STATUS 0x%03x after the test, expected 0x%03x", errors,
                                             wanted));
+  endtask
+
+  function bit listed(int value, int values[$]);
+    foreach (values[n]) if (values[n] == value) return 1;
+    return 0;
+  endfunction
+
+  // the image without the parameter words in skip, or its parameter words alone
+  function void image_part(dj_tab_code code, int skip[$], bit params_only, ref tab_word_t words[$]);
+    words.delete();
+    foreach (code.words[w]) begin
+      if (code.words[w].region == 32'(TAB_PARAM)) begin
+        if (listed(int'(code.words[w].index), skip)) continue;
+      end else if (params_only) begin
+        continue;
+      end
+      words.push_back(code.words[w]);
+    end
+  endfunction
+
+  function tab_word_t written_word(int unsigned region, int unsigned index, logic [31:0] data);
+    tab_word_t word;
+    word.region = region;
+    word.index = index;
+    word.data = data;
+    return word;
+  endfunction
+
+  task automatic write_free(int slot, tab_word_t words[$], string what);
+    int refused;
+    env.write_words(slot, words, refused);
+    if (refused != 0) tb_fail($sformatf("%s: model refused %0d writes to slot %0d", what, refused, slot));
+  endtask
+
+  function logic [31:0] written_status();
+    logic [31:0] value;
+    value = 0;
+    for (int slot = 0; slot < 8; slot++) begin
+      value |= 32'({shadow_busy[slot], 1'(env.active_bank[slot]), slot_valid[slot]}) << (4 * slot);
+    end
+    return value;
+  endfunction
+
+  task automatic written_reset();
+    env.wait_done(200000, "jobs out before the reset");
+    env.reset_block(4);
+    foreach (slot_valid[slot]) begin
+      slot_valid[slot] = 0;
+      shadow_busy[slot] = 0;
+    end
+    host.read_expect(REG_TAB_STATUS, 0, '1, "TAB_STATUS after reset");
+  endtask
+
+  // The rule decides the answer and the model must agree. ERR_STATUS must hold bit 5 for a
+  // refused commit, the bits in also, and nothing else.
+  task automatic written_commit(int slot, bit refuse, string what, logic [31:0] also = 0);
+    bit error;
+    logic [31:0] errors;
+    logic [31:0] wanted;
+    error = env.model.commit(slot);
+    if (error != refuse) begin
+      tb_fail($sformatf("%s: model answered %s to the commit of slot %0d", what, error ? "err" : "ok", slot));
+    end
+    host.write_expect(REG_TAB_COMMIT, slot, refuse ? RESP_SLVERR : RESP_OKAY,
+                      $sformatf("TAB_COMMIT slot %0d, %s", slot, what));
+    if (!refuse) begin
+      committed(slot);
+      slot_valid[slot] = 1;
+    end
+    wanted = (32'(refuse) << ERR_COMMIT) | also;
+    env.read_err(errors);
+    if (errors != wanted) tb_fail($sformatf("%s: ERR_STATUS 0x%03x, expected 0x%03x", what, errors, wanted));
+    if (errors != 0) env.clear_err();
+    host.read_expect(REG_TAB_STATUS, written_status(), '1, {"TAB_STATUS after ", what});
+    if (refuse) $display("TAB written: %s, commit of slot %0d refused", what, slot);
+    else $display("TAB written: %s, commit of slot %0d accepted", what, slot);
+  endtask
+
+  // a slot without a valid active bank turns a push into a reject job
+  task automatic written_reject(int slot, string what);
+    env.job_with_frame(env.desc(slot), env.random_frame(64, 40));
+    env.wait_done(200000, what);
+    env.expect_err_bit(ERR_REJECT, 1, what);
+    env.clear_err();
+  endtask
+
+  task automatic written_decode(int slot, string what);
+    int rejects;
+    rejects = env.sb.rejects;
+    env.job_with_frame(env.desc(slot, 8, int'(urange(1, 2)), 1), env.encoded_frame(slot, 0.0, 1));
+    env.job_with_frame(env.desc(slot, int'(urange(2, 10)), int'(urange(0, 2)), chance(50)),
+                       env.encoded_frame(slot, 3.0 + 0.5 * real'(urange(0, 6))));
+    env.wait_done(200000, what);
+    if (env.sb.rejects != rejects) tb_fail({what, ": a job was rejected"});
+  endtask
+
+  // Commits after reset need every parameter word they use written since the reset. Both banks
+  // of every slot first get a valid image, so that after the reset only the written flags can
+  // refuse a commit.
+  task automatic t_written();
+    dj_tab_code codes[2];
+    dj_tab_code fewer;
+    dj_tab_code none_listed;
+    tab_word_t words[$];
+    tab_word_t last;
+    int nfix;
+    int decoded;
+    codes[0] = image_of(env.smallest_case(), "");
+    codes[1] = image_of(env.smallest_case(), "k_split=5 llr_shift=1");
+    nfix = codes[0].info.nfix;
+    if (nfix < 2) tb_fail($sformatf("%s lists %0d positions, the test needs two", codes[0].describe(), nfix));
+    fewer = image_of(env.smallest_case(), $sformatf("nfix=%0d", nfix - 1));
+    none_listed = image_of(env.smallest_case(), "nfix=0");
+    last = param_word(codes[0], 8 + nfix - 1);
+    $display("TAB written flags on %s", codes[0].describe());
+
+    for (int slot = 0; slot < 8; slot++) begin
+      write_free(slot, codes[0].words, "image before the reset");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, "image before the reset");
+      write_free(slot, codes[1].words, "second image before the reset");
+      set_shadow(slot, codes[1]);
+    end
+    written_reset();
+
+    // every slot written before any commit, so flags shared between slots show
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[0], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one");
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      written_commit(slot, 1, $sformatf("word %0d not written since reset", slot));
+    end
+    for (int slot = 0; slot < 4; slot++) written_reject(slot, "push after a refused commit");
+
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[0], '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, 0, words);
+      words.push_front(param_word(codes[0], slot));
+      write_free(slot, words, "missing word and the other regions");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, $sformatf("word %0d written", slot));
+    end
+
+    // the other bank of the same slots
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[1], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one of the other bank");
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      written_commit(slot, 1, $sformatf("word %0d of the other bank not written since reset", slot));
+      written_decode(slot, "jobs on the bank kept");
+    end
+
+    // the last listed position
+    image_part(codes[0], '{8 + nfix - 1}, 0, words);
+    write_free(4, words, "image without the last list word");
+    written_commit(4, 1, $sformatf("list word %0d not written since reset", 8 + nfix - 1));
+    written_reject(4, "push after a refused commit");
+    write_free(4, '{last}, "last list word");
+    set_shadow(4, codes[0]);
+    written_commit(4, 0, "last list word written");
+    written_decode(4, "jobs after the last list word");
+
+    // reserved indices and unlisted positions left out
+    image_part(fewer, '{4, 5, 6, 7}, 0, words);
+    write_free(5, words, "image without indices 4 to 7");
+    set_shadow(5, fewer);
+    written_commit(5, 0, $sformatf("|F| = %0d, list word %0d and indices 4 to 7 not written", nfix - 1,
+                                   8 + nfix - 1));
+    written_decode(5, "jobs on a code with fewer listed positions");
+    image_part(none_listed, '{4, 5, 6, 7}, 0, words);
+    write_free(6, words, "image without list words");
+    set_shadow(6, none_listed);
+    written_commit(6, 0, "|F| = 0, no list word and indices 4 to 7 not written");
+    written_decode(6, "jobs on a code with no listed positions");
+
+    // both banks of a slot fully written before the reset
+    written_commit(7, 1, "nothing written since reset");
+    image_part(codes[0], '{8, 9, 10, 11, 12, 13, 14, 15}, 1, words);
+    write_free(7, words, "parameter words 0 to 7");
+    written_commit(7, 1, "list words not written since reset");
+    write_free(7, codes[0].words, "whole image again");
+    set_shadow(7, codes[0]);
+    written_commit(7, 0, "whole image written again");
+    written_commit(7, 1, "other bank not written since reset");
+    write_free(7, codes[1].words, "whole image of the other bank again");
+    set_shadow(7, codes[1]);
+    written_commit(7, 0, "other bank written again");
+    written_decode(7, "jobs after the rewrite");
+
+    // refused writes: out of range, next to each omitted word, and into a busy bank
+    written_reset();
+    for (int slot = 0; slot < 4; slot++) begin
+      tab_word_t stray[$];
+      int refused;
+      stray.push_back(written_word(32'(TAB_PARAM), 16 + slot, param_word(codes[0], slot).data));
+      stray.push_back(written_word(32'(TAB_PARAM), 4080 + slot, param_word(codes[0], slot).data));
+      stray.push_back(written_word(4 + slot, slot, param_word(codes[0], slot).data));
+      foreach (stray[w]) begin
+        env.write_words(slot, '{stray[w]}, refused);
+        if (refused != 1) tb_fail($sformatf("model took an out-of-range write to region %0d index %0d",
+                                            stray[w].region, stray[w].index));
+      end
+      image_part(codes[0], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one");
+      written_commit(slot, 1, $sformatf("word %0d written only out of range", slot), 32'(1) << ERR_TAB_WRITE);
+      image_part(codes[0], '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, 0, words);
+      words.push_front(param_word(codes[0], slot));
+      write_free(slot, words, "missing word and the other regions");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, $sformatf("word %0d written in range", slot));
+    end
+    written_decode(0, "jobs after the out-of-range writes");
+
+    write_free(5, fewer.words, "image with one position fewer");
+    set_shadow(5, fewer);
+    written_commit(5, 0, $sformatf("|F| = %0d", nfix - 1));
+    env.sink.set_mode(SINK_GATED);
+    env.sink.allowed_jobs = 0;
+    decoded = env.sb.outputs;
+    env.job_with_frame(env.desc(5, 2, 0, 1), env.encoded_frame(5, 0.0, 1));
+    write_free(5, codes[1].words, "image of the other bank");
+    set_shadow(5, codes[1]);
+    shadow_busy[5] = 1;
+    written_commit(5, 0, "commit while the old bank holds a job");
+    begin
+      int refused;
+      env.write_words(5, '{param_word(codes[0], 3), last}, refused);
+      if (refused != 2) tb_fail($sformatf("model took %0d writes to a busy bank", 2 - refused));
+      env.expect_err_bit(ERR_TAB_WRITE, 1, "writes to a busy bank");
+      env.clear_err();
+    end
+    env.sink.allowed_jobs = 1;
+    env.wait_outputs(decoded + 1);
+    env.wait_done(200000, "job on the busy bank");
+    env.sink.set_mode(SINK_ALWAYS);
+    shadow_busy[5] = 0;
+    host.read_expect(REG_TAB_STATUS, written_status(), '1, "TAB_STATUS after the job left");
+    write_free(5, '{param_word(codes[0], 3)}, "|F| written once the bank is free");
+    written_commit(5, 1, $sformatf("list word %0d written only while the bank was busy", 8 + nfix - 1));
+    write_free(5, '{last}, "last list word once the bank is free");
+    set_shadow(5, codes[0]);
+    written_commit(5, 0, "last list word written to the free bank");
+    written_decode(5, "jobs after the busy writes");
+
+    env.check_idle();
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after the test");
   endtask
 endclass
