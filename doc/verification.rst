@@ -330,15 +330,17 @@ t_tab_traffic_dec    shifts and parameters of another code written in random ord
                      spoiled shifts or a spoiled parameter written again. Each last
                      word, its commit and the next push go at the shortest spacing
 t_tab_commit_bind    commits of one slot alternating two codes, each behind a spoiled    banks
-                     generator or shift word written again, twenty with an encoder
-                     start beat and twenty with a push, offered 0 to 9 cycles after the
-                     commit's AW and W. The cycle in which BVALID is first high is taken
-                     from the port, the model takes the commit in that cycle, and each
-                     codeword and job is checked against it. Every start beat offset
-                     from the commit's acceptance to two cycles after its response must
-                     be reached. The block takes no push before the commit's response
-                     has been transferred, so pushes are checked only from the cycle
-                     after it
+                     generator or shift word written again, two with an encoder start
+                     beat and two with a push for each delay. The delay counts from the
+                     cycle in which the commit's AW and W are offered and runs from 0
+                     to at least 9, until the latest start beat or push comes two cycles
+                     after the commit's response. The cycle in which BVALID is first
+                     high is taken from the port, the model takes the commit in that
+                     cycle, and each codeword and job is checked against it. Every
+                     start beat offset from the commit's acceptance to two cycles after
+                     its response must be reached. The block takes no push before the
+                     commit's response has been transferred, so pushes are checked only
+                     from the cycle after it
 t_tab_written        both banks of every slot loaded, then a reset. Each of parameter    table
                      words 0 to 3 left out on its own slot, in both banks, with the
                      other three slots written before any commit. The last list word
@@ -369,8 +371,8 @@ t_edge_err           encoder and LLR stray beats from four cycles before to four
                      irq is compared with every read
 t_edge_bank          a job on the shadow bank released on a chosen cycle, with a         banks
                      TAB_STATUS read one, two and three cycles after its last beat, a
-                     TAB_DATA write to that bank one cycle before and one and two
-                     cycles after it, or a second commit
+                     TAB_DATA write to that bank one cycle before it, in its cycle and
+                     one and two cycles after it, or a second commit
                      answered from two cycles before to three after it, then the busy
                      bit and a write of the other bank
 t_edge_stats         statistics read right after a job's completion entry is seen,       statistics

@@ -739,9 +739,9 @@ class dj_edge_tests;
     word.region = 0;
     word.index = 4;
     word.data = 0;
-    kinds = '{"status", "status", "status", "write", "write", "write", "commit", "commit",
-              "commit", "commit", "commit", "commit"};
-    offsets = '{1, 2, 3, -1, 1, 2, -2, -1, 0, 1, 2, 3};
+    kinds = '{"status", "status", "status", "write", "write", "write", "write", "commit",
+              "commit", "commit", "commit", "commit", "commit"};
+    offsets = '{1, 2, 3, -1, 0, 1, 2, -2, -1, 0, 1, 2, 3};
     latency = -1;
     foreach (kinds[n]) begin
       int refused;
@@ -750,6 +750,7 @@ class dj_edge_tests;
       longint unsigned accepted;
       longint unsigned answered;
       dj_axil_resp_e resp;
+      dj_axil_resp_e wanted;
       logic [31:0] data;
       bit error;
       int old_bank;
@@ -794,10 +795,15 @@ class dj_edge_tests;
           check_last_beat(t, "job on the old bank");
           if (accepted != t + longint'(offsets[n])) tb_fail("shadow write not accepted in the cycle offered");
           hit($sformatf("shadow write at offset %0d from the release", int'(accepted - t)));
-          if (error != (accepted < t) || resp != (error ? RESP_SLVERR : RESP_OKAY)) begin
+          if (error != (accepted <= t)) begin
+            tb_fail($sformatf({"model answer to a TAB_DATA write accepted at cycle %0d, last job on ",
+                               "the bank at %0d"}, accepted, t));
+          end
+          wanted = error ? RESP_SLVERR : RESP_OKAY;
+          if (resp != wanted) begin
             tb_fail($sformatf({"TAB_DATA write to the shadow accepted at cycle %0d, last job on it ",
-                               "left at %0d: %s, the model says %s"}, accepted, t, resp.name(),
-                              error ? "refused" : "accepted"));
+                               "left at %0d: %s, expected %s"}, accepted, t, resp.name(),
+                              wanted.name()));
           end
         end
         default: begin
@@ -845,6 +851,7 @@ class dj_edge_tests;
     need("commit response at offset 0 from the release", "commit answered in the cycle of the release");
     need("TAB_STATUS read at offset 1 from the release", "TAB_STATUS read right after the release");
     need("TAB_STATUS read at offset 2 from the release", "TAB_STATUS read two cycles after the release");
+    need("shadow write at offset 0 from the release", "shadow write in the cycle of the release");
     need("shadow write at offset 1 from the release", "shadow write right after the release");
 
     // a refused commit and its error bit at the next read

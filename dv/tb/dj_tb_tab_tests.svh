@@ -1042,6 +1042,22 @@ class dj_tab_tests;
     env.wait_done(200000, "job after a commit");
   endtask
 
+  // The delay is counted from the cycle the commit is offered, and the block may take it and answer
+  // it several cycles later, so the delays go on until the latest trial reaches two cycles past
+  // the response.
+  function int bind_reach(bit decoder);
+    int reach;
+    reach = 9;
+    foreach (bind_trials[n]) begin
+      int needed;
+      if (bind_trials[n].decoder != decoder) continue;
+      needed = bind_trials[n].delay - bind_trials[n].taken + bind_trials[n].response + 2;
+      if (needed > reach) reach = needed;
+    end
+    if (reach > 40) tb_fail($sformatf("bind trials need a delay of %0d cycles", reach));
+    return reach;
+  endfunction
+
   // Every offset from the commit's acceptance to two cycles after its response must be reached by
   // a start beat. A push shares the write channel with the commit and is offered in the first
   // cycle after the commit is taken, so its offsets start where the block first takes it.
@@ -1118,10 +1134,10 @@ class dj_tab_tests;
 
     enc.monitor.mode = ENC_SINK_RANDOM;
     enc.monitor.ready_percent = 90;
-    for (int delay = 0; delay <= 9; delay++) begin
+    for (int delay = 0; delay <= bind_reach(0); delay++) begin
       for (int n = 0; n < 2; n++) enc_bind(codes, delay);
     end
-    for (int delay = 0; delay <= 9; delay++) begin
+    for (int delay = 0; delay <= bind_reach(1); delay++) begin
       for (int n = 0; n < 2; n++) dec_bind(codes, delay);
     end
     enc.wait_done(100000, "end of test");
@@ -1195,9 +1211,8 @@ class dj_tab_tests;
     logic [31:0] errors;
     logic [31:0] wanted;
     error = env.model.commit(slot);
-    if (error != refuse) begin
-      tb_fail($sformatf("%s: model answered %s to the commit of slot %0d", what, error ? "err" : "ok", slot));
-    end
+    if (error && !refuse) tb_fail($sformatf("%s: model refused the commit of slot %0d", what, slot));
+    if (!error && refuse) tb_fail($sformatf("%s: model accepted the commit of slot %0d", what, slot));
     host.write_expect(REG_TAB_COMMIT, slot, refuse ? RESP_SLVERR : RESP_OKAY,
                       $sformatf("TAB_COMMIT slot %0d, %s", slot, what));
     if (!refuse) begin
