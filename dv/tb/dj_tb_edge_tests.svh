@@ -788,14 +788,23 @@ class dj_edge_tests;
             release_at(t);
             begin
               wait_until(t + longint'(offsets[n]));
-              error = env.model.tab(0, word);
+
+              // The model is asked after the sink has taken the beats of the write's cycle,
+              // because a write taken in the cycle of the last beat finds the bank free.
+              fork
+                begin
+                  @(negedge vif.clk);
+                  #1;
+                  error = env.model.tab(0, word);
+                end
+              join_none
               write_pins(REG_TAB_DATA, word.data, accepted, resp, answered);
             end
           join
           check_last_beat(t, "job on the old bank");
           if (accepted != t + longint'(offsets[n])) tb_fail("shadow write not accepted in the cycle offered");
           hit($sformatf("shadow write at offset %0d from the release", int'(accepted - t)));
-          if (error != (accepted <= t)) begin
+          if (error != (accepted < t)) begin
             tb_fail($sformatf({"model answer to a TAB_DATA write accepted at cycle %0d, last job on ",
                                "the bank at %0d"}, accepted, t));
           end

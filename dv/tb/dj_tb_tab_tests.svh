@@ -45,6 +45,12 @@ class dj_tab_tests;
   longint unsigned race_gap_max;
   longint unsigned first_bind_max;
 
+  // generator and dense-row write waits, checked while wait_z is set
+  int wait_z;
+  int wait_slack;
+  longint unsigned wait_longest;
+  int unsigned waits_checked;
+
   // tab_commit_bind, one entry per commit
   typedef struct {
     bit decoder;
@@ -98,6 +104,7 @@ class dj_tab_tests;
     bit taken;
     bit answered_now;
     dj_axil_resp_e resp;
+    longint unsigned taken_at[$];
     if (writes.size() == 0) return;
     host.lock.get(1);
     host.busy = 1;
@@ -141,12 +148,16 @@ class dj_tab_tests;
                             writes[answered].addr, writes[answered].what, resp.name(),
                             writes[answered].wanted.name()));
         end
+        check_wait(writes[answered], vif.cycle - taken_at[answered]);
         answered++;
       end
       if (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready) aw_done = 1;
       if (vif.axil_req.w_valid && vif.axil_rsp.w_ready) w_done = 1;
       taken = offering && aw_done && w_done;
-      if (taken) note_accept(writes[issued]);
+      if (taken) begin
+        note_accept(writes[issued]);
+        taken_at.push_back(vif.cycle);
+      end
       @(posedge vif.clk);
       #1;
       waited++;
@@ -168,6 +179,19 @@ class dj_tab_tests;
     host.last_busy_cycle = vif.cycle;
     host.lock.put(1);
   endtask
+
+  function void check_wait(dj_reg_write write, longint unsigned cycles);
+    int bound;
+    if (wait_z == 0 || write.addr != REG_TAB_DATA) return;
+    if (write.region != int'(TAB_GEN) && write.region != int'(TAB_DENSE)) return;
+    bound = (wait_z + wait_slack > 17) ? wait_z + wait_slack : 17;
+    if (cycles > 64'(bound)) begin
+      tb_fail($sformatf("%s answered %0d cycles after its AW and W, bound max(Z + %0d, 17) = %0d with Z = %0d",
+                        write.what, cycles, wait_slack, bound, wait_z));
+    end
+    if (cycles > wait_longest) wait_longest = cycles;
+    waits_checked++;
+  endfunction
 
   // what the encoder and decoder were doing in the cycle a table word was taken
   function void note_accept(dj_reg_write write);
@@ -505,6 +529,7 @@ class dj_tab_tests;
     dj_enc_word first;
     int commit_index;
     stop_feed();
+    wait_z = env.code_of(slot).z;
     race_writes(writes, slot, race);
     commit_index = writes.size() - 1;
     bound_at_commit = enc.sb.bound;
@@ -565,6 +590,8 @@ class dj_tab_tests;
     set_shadow(0, codes[1]);
     enc.monitor.mode = ENC_SINK_RANDOM;
     enc.monitor.ready_percent = 90;
+    wait_slack = (codes[0].info.kb == 1 || codes[1].info.kb == 1) ? 14 : 5;
+    wait_z = env.code_of(0).z;
     start_feed(0);
     race = pick_word(codes[1], int'(TAB_GEN), 0);
     select(codes[1], '{0, 1, 2, 3}, race, words);
@@ -585,6 +612,7 @@ class dj_tab_tests;
       target = codes[round % 2];
       start_feed(0);
       wait_enc_shadow_free();
+      wait_z = env.code_of(0).z;
 
       if (regions[round] == int'(TAB_PARAM)) begin
         race = param_word(target, 2);
@@ -649,6 +677,10 @@ class dj_tab_tests;
                              stalled_writes, idle_writes));
     $display("TAB races %0d, commit %0d to %0d cycles after the last word, first codeword at most %0d cycles after the commit",
              races, race_gap_min, race_gap_max, first_bind_max);
+    $display("TAB %0d generator and dense-row writes while codewords were encoded, answered at most %0d cycles after AW and W",
+             waits_checked, wait_longest);
+    wait_z = 0;
+    if (waits_checked == 0) tb_fail("no generator or dense-row write checked against its wait bound");
     if (streamed_with_codeword * 10 < streamed_writes * 9) begin
       tb_fail("fewer than 9 in 10 table writes while streaming met a codeword in flight");
     end
