@@ -20,8 +20,9 @@ It keeps the state that is visible at the ports and nothing of the pipeline.
 ================== ==========================================================================
 State              Model
 ================== ==========================================================================
-code table         8 slots of two banks, every region as written, a valid bit and a
-                   reference count per bank, the active bank number per slot
+code table         8 slots of two banks, every region as written, a written flag per
+                   parameter word, a valid bit and a reference count per bank, the active
+                   bank number per slot
 ITER_LIMIT         reset value 8, writes of 0 refused
 job queue          jobs in push order, each bound at the push to its bank, limit, mode,
                    early-termination and completion bits, or marked as a reject job
@@ -322,22 +323,37 @@ t_tab_traffic_enc    every word of another code written in random order, back to
                      again under an output stall, while idle and while streaming. Each
                      last word (generator, dense-row or parameter) and its commit go at
                      the shortest spacing, and the next codeword is offered right after
-                     the commit
+                     the commit. Every generator and dense-row write made while codewords
+                     stream is checked against the code-table write wait
 t_tab_traffic_dec    shifts and parameters of another code written in random order,      table
                      back to back, into the shadow of the slot that decodes noiseless
                      and noisy frames, then six commits alternating the two codes, with
                      spoiled shifts or a spoiled parameter written again. Each last
                      word, its commit and the next push go at the shortest spacing
 t_tab_commit_bind    commits of one slot alternating two codes, each behind a spoiled    banks
-                     generator or shift word written again, twenty with an encoder
-                     start beat and twenty with a push, offered 0 to 9 cycles after the
-                     commit's AW and W. The cycle in which BVALID is first high is taken
-                     from the port, the model takes the commit in that cycle, and each
-                     codeword and job is checked against it. Every start beat offset
-                     from the commit's acceptance to two cycles after its response must
-                     be reached. The block takes no push before the commit's response
-                     has been transferred, so pushes are checked only from the cycle
-                     after it
+                     generator or shift word written again, two with an encoder start
+                     beat and two with a push for each delay. The delay counts from the
+                     cycle in which the commit's AW and W are offered and runs from 0
+                     to at least 9, until the latest start beat or push comes two cycles
+                     after the commit's response. The cycle in which BVALID is first
+                     high is taken from the port, the model takes the commit in that
+                     cycle, and each codeword and job is checked against it. Every
+                     start beat offset from the commit's acceptance to two cycles after
+                     its response must be reached. The block takes no push before the
+                     commit's response has been transferred, so pushes are checked only
+                     from the cycle after it
+t_tab_written        both banks of every slot loaded, then a reset. Each of parameter    table
+                     words 0 to 3 left out on its own slot, in both banks, with the
+                     other three slots written before any commit. The last list word
+                     left out and then written. Indices 4 to 7 and a position past
+                     ``|F|`` left out, and ``|F| = 0``. A commit right after the reset
+                     and after words 0 to 7 alone. After a second reset each left-out
+                     word written only at index 16 above it, at index 4080 above it and
+                     in a region from 4 to 7, and the last list word written only while
+                     its bank was busy. Every commit is checked for its response,
+                     ERR_STATUS and all of TAB_STATUS, a refused commit on a slot
+                     without a valid bank is followed by a reject job, and every slot
+                     that commits decodes a noiseless and a noisy frame
 t_edge_sq            32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
                      cycle after a response. The push after the one that fills the
                      queue, offered right after its response or right after a count
@@ -356,8 +372,8 @@ t_edge_err           encoder and LLR stray beats from four cycles before to four
                      irq is compared with every read
 t_edge_bank          a job on the shadow bank released on a chosen cycle, with a         banks
                      TAB_STATUS read one, two and three cycles after its last beat, a
-                     TAB_DATA write to that bank one cycle before and one and two
-                     cycles after it, or a second commit
+                     TAB_DATA write to that bank one cycle before it, in its cycle and
+                     one and two cycles after it, or a second commit
                      answered from two cycles before to three after it, then the busy
                      bit and a write of the other bank
 t_edge_stats         statistics read right after a job's completion entry is seen,       statistics

@@ -45,6 +45,12 @@ class dj_tab_tests;
   longint unsigned race_gap_max;
   longint unsigned first_bind_max;
 
+  // generator and dense-row write waits, checked while wait_z is set
+  int wait_z;
+  int wait_slack;
+  longint unsigned wait_longest;
+  int unsigned waits_checked;
+
   // tab_commit_bind, one entry per commit
   typedef struct {
     bit decoder;
@@ -56,6 +62,10 @@ class dj_tab_tests;
   bind_trial_t bind_trials[$];
   dj_reg_write bind_spoil[$];
   longint unsigned bind_cycle;
+
+  // tab_written, the testbench view of TAB_STATUS
+  bit slot_valid[8];
+  bit shadow_busy[8];
 
   bit feeding;
   bit feeder_running;
@@ -76,6 +86,7 @@ class dj_tab_tests;
       "tab_traffic_enc": t_enc();
       "tab_traffic_dec": t_dec();
       "tab_commit_bind": t_bind();
+      "tab_written": t_written();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -93,6 +104,7 @@ class dj_tab_tests;
     bit taken;
     bit answered_now;
     dj_axil_resp_e resp;
+    longint unsigned taken_at[$];
     if (writes.size() == 0) return;
     host.lock.get(1);
     host.busy = 1;
@@ -136,12 +148,16 @@ class dj_tab_tests;
                             writes[answered].addr, writes[answered].what, resp.name(),
                             writes[answered].wanted.name()));
         end
+        check_wait(writes[answered], vif.cycle - taken_at[answered]);
         answered++;
       end
       if (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready) aw_done = 1;
       if (vif.axil_req.w_valid && vif.axil_rsp.w_ready) w_done = 1;
       taken = offering && aw_done && w_done;
-      if (taken) note_accept(writes[issued]);
+      if (taken) begin
+        note_accept(writes[issued]);
+        taken_at.push_back(vif.cycle);
+      end
       @(posedge vif.clk);
       #1;
       waited++;
@@ -163,6 +179,19 @@ class dj_tab_tests;
     host.last_busy_cycle = vif.cycle;
     host.lock.put(1);
   endtask
+
+  function void check_wait(dj_reg_write write, longint unsigned cycles);
+    int bound;
+    if (wait_z == 0 || write.addr != REG_TAB_DATA) return;
+    if (write.region != int'(TAB_GEN) && write.region != int'(TAB_DENSE)) return;
+    bound = (wait_z + wait_slack > 17) ? wait_z + wait_slack : 17;
+    if (cycles > 64'(bound)) begin
+      tb_fail($sformatf("%s answered %0d cycles after its AW and W, bound max(Z + %0d, 17) = %0d with Z = %0d",
+                        write.what, cycles, wait_slack, bound, wait_z));
+    end
+    if (cycles > wait_longest) wait_longest = cycles;
+    waits_checked++;
+  endfunction
 
   // what the encoder and decoder were doing in the cycle a table word was taken
   function void note_accept(dj_reg_write write);
@@ -500,6 +529,7 @@ class dj_tab_tests;
     dj_enc_word first;
     int commit_index;
     stop_feed();
+    wait_z = env.code_of(slot).z;
     race_writes(writes, slot, race);
     commit_index = writes.size() - 1;
     bound_at_commit = enc.sb.bound;
@@ -560,6 +590,8 @@ class dj_tab_tests;
     set_shadow(0, codes[1]);
     enc.monitor.mode = ENC_SINK_RANDOM;
     enc.monitor.ready_percent = 90;
+    wait_slack = (codes[0].info.kb == 1 || codes[1].info.kb == 1) ? 14 : 5;
+    wait_z = env.code_of(0).z;
     start_feed(0);
     race = pick_word(codes[1], int'(TAB_GEN), 0);
     select(codes[1], '{0, 1, 2, 3}, race, words);
@@ -580,6 +612,7 @@ class dj_tab_tests;
       target = codes[round % 2];
       start_feed(0);
       wait_enc_shadow_free();
+      wait_z = env.code_of(0).z;
 
       if (regions[round] == int'(TAB_PARAM)) begin
         race = param_word(target, 2);
@@ -644,6 +677,10 @@ class dj_tab_tests;
                              stalled_writes, idle_writes));
     $display("TAB races %0d, commit %0d to %0d cycles after the last word, first codeword at most %0d cycles after the commit",
              races, race_gap_min, race_gap_max, first_bind_max);
+    $display("TAB %0d generator and dense-row writes while codewords were encoded, answered at most %0d cycles after AW and W",
+             waits_checked, wait_longest);
+    wait_z = 0;
+    if (waits_checked == 0) tb_fail("no generator or dense-row write checked against its wait bound");
     if (streamed_with_codeword * 10 < streamed_writes * 9) begin
       tb_fail("fewer than 9 in 10 table writes while streaming met a codeword in flight");
     end
@@ -1037,6 +1074,22 @@ class dj_tab_tests;
     env.wait_done(200000, "job after a commit");
   endtask
 
+  // The delay is counted from the cycle the commit is offered, and the block may take it and answer
+  // it several cycles later, so the delays go on until the latest trial reaches two cycles past
+  // the response.
+  function int bind_reach(bit decoder);
+    int reach;
+    reach = 9;
+    foreach (bind_trials[n]) begin
+      int needed;
+      if (bind_trials[n].decoder != decoder) continue;
+      needed = bind_trials[n].delay - bind_trials[n].taken + bind_trials[n].response + 2;
+      if (needed > reach) reach = needed;
+    end
+    if (reach > 40) tb_fail($sformatf("bind trials need a delay of %0d cycles", reach));
+    return reach;
+  endfunction
+
   // Every offset from the commit's acceptance to two cycles after its response must be reached by
   // a start beat. A push shares the write channel with the commit and is offered in the first
   // cycle after the commit is taken, so its offsets start where the block first takes it.
@@ -1113,10 +1166,10 @@ class dj_tab_tests;
 
     enc.monitor.mode = ENC_SINK_RANDOM;
     enc.monitor.ready_percent = 90;
-    for (int delay = 0; delay <= 9; delay++) begin
+    for (int delay = 0; delay <= bind_reach(0); delay++) begin
       for (int n = 0; n < 2; n++) enc_bind(codes, delay);
     end
-    for (int delay = 0; delay <= 9; delay++) begin
+    for (int delay = 0; delay <= bind_reach(1); delay++) begin
       for (int n = 0; n < 2; n++) dec_bind(codes, delay);
     end
     enc.wait_done(100000, "end of test");
@@ -1130,5 +1183,251 @@ class dj_tab_tests;
     env.read_err(errors);
     if (errors != wanted) tb_fail($sformatf("ERR_STATUS 0x%03x after the test, expected 0x%03x", errors,
                                             wanted));
+  endtask
+
+  function bit listed(int value, int values[$]);
+    foreach (values[n]) if (values[n] == value) return 1;
+    return 0;
+  endfunction
+
+  // the image without the parameter words in skip, or its parameter words alone
+  function void image_part(dj_tab_code code, int skip[$], bit params_only, ref tab_word_t words[$]);
+    words.delete();
+    foreach (code.words[w]) begin
+      if (code.words[w].region == 32'(TAB_PARAM)) begin
+        if (listed(int'(code.words[w].index), skip)) continue;
+      end else if (params_only) begin
+        continue;
+      end
+      words.push_back(code.words[w]);
+    end
+  endfunction
+
+  function tab_word_t written_word(int unsigned region, int unsigned index, logic [31:0] data);
+    tab_word_t word;
+    word.region = region;
+    word.index = index;
+    word.data = data;
+    return word;
+  endfunction
+
+  task automatic write_free(int slot, tab_word_t words[$], string what);
+    int refused;
+    env.write_words(slot, words, refused);
+    if (refused != 0) tb_fail($sformatf("%s: model refused %0d writes to slot %0d", what, refused, slot));
+  endtask
+
+  function logic [31:0] written_status();
+    logic [31:0] value;
+    value = 0;
+    for (int slot = 0; slot < 8; slot++) begin
+      value |= 32'({shadow_busy[slot], 1'(env.active_bank[slot]), slot_valid[slot]}) << (4 * slot);
+    end
+    return value;
+  endfunction
+
+  task automatic written_reset();
+    env.wait_done(200000, "jobs out before the reset");
+    env.reset_block(4);
+    foreach (slot_valid[slot]) begin
+      slot_valid[slot] = 0;
+      shadow_busy[slot] = 0;
+    end
+    host.read_expect(REG_TAB_STATUS, 0, '1, "TAB_STATUS after reset");
+  endtask
+
+  // The rule decides the answer and the model must agree. ERR_STATUS must hold bit 5 for a
+  // refused commit, the bits in also, and nothing else.
+  task automatic written_commit(int slot, bit refuse, string what, logic [31:0] also = 0);
+    bit error;
+    logic [31:0] errors;
+    logic [31:0] wanted;
+    error = env.model.commit(slot);
+    if (error && !refuse) tb_fail($sformatf("%s: model refused the commit of slot %0d", what, slot));
+    if (!error && refuse) tb_fail($sformatf("%s: model accepted the commit of slot %0d", what, slot));
+    host.write_expect(REG_TAB_COMMIT, slot, refuse ? RESP_SLVERR : RESP_OKAY,
+                      $sformatf("TAB_COMMIT slot %0d, %s", slot, what));
+    if (!refuse) begin
+      committed(slot);
+      slot_valid[slot] = 1;
+    end
+    wanted = (32'(refuse) << ERR_COMMIT) | also;
+    env.read_err(errors);
+    if (errors != wanted) tb_fail($sformatf("%s: ERR_STATUS 0x%03x, expected 0x%03x", what, errors, wanted));
+    if (errors != 0) env.clear_err();
+    host.read_expect(REG_TAB_STATUS, written_status(), '1, {"TAB_STATUS after ", what});
+    if (refuse) $display("TAB written: %s, commit of slot %0d refused", what, slot);
+    else $display("TAB written: %s, commit of slot %0d accepted", what, slot);
+  endtask
+
+  // a slot without a valid active bank turns a push into a reject job
+  task automatic written_reject(int slot, string what);
+    env.job_with_frame(env.desc(slot), env.random_frame(64, 40));
+    env.wait_done(200000, what);
+    env.expect_err_bit(ERR_REJECT, 1, what);
+    env.clear_err();
+  endtask
+
+  task automatic written_decode(int slot, string what);
+    int rejects;
+    rejects = env.sb.rejects;
+    env.job_with_frame(env.desc(slot, 8, int'(urange(1, 2)), 1), env.encoded_frame(slot, 0.0, 1));
+    env.job_with_frame(env.desc(slot, int'(urange(2, 10)), int'(urange(0, 2)), chance(50)),
+                       env.encoded_frame(slot, 3.0 + 0.5 * real'(urange(0, 6))));
+    env.wait_done(200000, what);
+    if (env.sb.rejects != rejects) tb_fail({what, ": a job was rejected"});
+  endtask
+
+  // Commits after reset need every parameter word they use written since the reset. Both banks
+  // of every slot first get a valid image, so that after the reset only the written flags can
+  // refuse a commit.
+  task automatic t_written();
+    dj_tab_code codes[2];
+    dj_tab_code fewer;
+    dj_tab_code none_listed;
+    tab_word_t words[$];
+    tab_word_t last;
+    int nfix;
+    int decoded;
+    codes[0] = image_of(env.smallest_case(), "");
+    codes[1] = image_of(env.smallest_case(), "k_split=5 llr_shift=1");
+    nfix = codes[0].info.nfix;
+    if (nfix < 2) tb_fail($sformatf("%s lists %0d positions, the test needs two", codes[0].describe(), nfix));
+    fewer = image_of(env.smallest_case(), $sformatf("nfix=%0d", nfix - 1));
+    none_listed = image_of(env.smallest_case(), "nfix=0");
+    last = param_word(codes[0], 8 + nfix - 1);
+    $display("TAB written flags on %s", codes[0].describe());
+
+    for (int slot = 0; slot < 8; slot++) begin
+      write_free(slot, codes[0].words, "image before the reset");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, "image before the reset");
+      write_free(slot, codes[1].words, "second image before the reset");
+      set_shadow(slot, codes[1]);
+    end
+    written_reset();
+
+    // every slot written before any commit, so flags shared between slots show
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[0], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one");
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      written_commit(slot, 1, $sformatf("word %0d not written since reset", slot));
+    end
+    for (int slot = 0; slot < 4; slot++) written_reject(slot, "push after a refused commit");
+
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[0], '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, 0, words);
+      words.push_front(param_word(codes[0], slot));
+      write_free(slot, words, "missing word and the other regions");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, $sformatf("word %0d written", slot));
+    end
+
+    // the other bank of the same slots
+    for (int slot = 0; slot < 4; slot++) begin
+      image_part(codes[1], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one of the other bank");
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      written_commit(slot, 1, $sformatf("word %0d of the other bank not written since reset", slot));
+      written_decode(slot, "jobs on the bank kept");
+    end
+
+    // the last listed position
+    image_part(codes[0], '{8 + nfix - 1}, 0, words);
+    write_free(4, words, "image without the last list word");
+    written_commit(4, 1, $sformatf("list word %0d not written since reset", 8 + nfix - 1));
+    written_reject(4, "push after a refused commit");
+    write_free(4, '{last}, "last list word");
+    set_shadow(4, codes[0]);
+    written_commit(4, 0, "last list word written");
+    written_decode(4, "jobs after the last list word");
+
+    // reserved indices and unlisted positions left out
+    image_part(fewer, '{4, 5, 6, 7}, 0, words);
+    write_free(5, words, "image without indices 4 to 7");
+    set_shadow(5, fewer);
+    written_commit(5, 0, $sformatf("|F| = %0d, list word %0d and indices 4 to 7 not written", nfix - 1,
+                                   8 + nfix - 1));
+    written_decode(5, "jobs on a code with fewer listed positions");
+    image_part(none_listed, '{4, 5, 6, 7}, 0, words);
+    write_free(6, words, "image without list words");
+    set_shadow(6, none_listed);
+    written_commit(6, 0, "|F| = 0, no list word and indices 4 to 7 not written");
+    written_decode(6, "jobs on a code with no listed positions");
+
+    // both banks of a slot fully written before the reset
+    written_commit(7, 1, "nothing written since reset");
+    image_part(codes[0], '{8, 9, 10, 11, 12, 13, 14, 15}, 1, words);
+    write_free(7, words, "parameter words 0 to 7");
+    written_commit(7, 1, "list words not written since reset");
+    write_free(7, codes[0].words, "whole image again");
+    set_shadow(7, codes[0]);
+    written_commit(7, 0, "whole image written again");
+    written_commit(7, 1, "other bank not written since reset");
+    write_free(7, codes[1].words, "whole image of the other bank again");
+    set_shadow(7, codes[1]);
+    written_commit(7, 0, "other bank written again");
+    written_decode(7, "jobs after the rewrite");
+
+    // refused writes: out of range, next to each omitted word, and into a busy bank
+    written_reset();
+    for (int slot = 0; slot < 4; slot++) begin
+      tab_word_t stray[$];
+      int refused;
+      stray.push_back(written_word(32'(TAB_PARAM), 16 + slot, param_word(codes[0], slot).data));
+      stray.push_back(written_word(32'(TAB_PARAM), 4080 + slot, param_word(codes[0], slot).data));
+      stray.push_back(written_word(4 + slot, slot, param_word(codes[0], slot).data));
+      foreach (stray[w]) begin
+        env.write_words(slot, '{stray[w]}, refused);
+        if (refused != 1) tb_fail($sformatf("model took an out-of-range write to region %0d index %0d",
+                                            stray[w].region, stray[w].index));
+      end
+      image_part(codes[0], '{slot}, 1, words);
+      write_free(slot, words, "parameter words but one");
+      written_commit(slot, 1, $sformatf("word %0d written only out of range", slot), 32'(1) << ERR_TAB_WRITE);
+      image_part(codes[0], '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, 0, words);
+      words.push_front(param_word(codes[0], slot));
+      write_free(slot, words, "missing word and the other regions");
+      set_shadow(slot, codes[0]);
+      written_commit(slot, 0, $sformatf("word %0d written in range", slot));
+    end
+    written_decode(0, "jobs after the out-of-range writes");
+
+    write_free(5, fewer.words, "image with one position fewer");
+    set_shadow(5, fewer);
+    written_commit(5, 0, $sformatf("|F| = %0d", nfix - 1));
+    env.sink.set_mode(SINK_GATED);
+    env.sink.allowed_jobs = 0;
+    decoded = env.sb.outputs;
+    env.job_with_frame(env.desc(5, 2, 0, 1), env.encoded_frame(5, 0.0, 1));
+    write_free(5, codes[1].words, "image of the other bank");
+    set_shadow(5, codes[1]);
+    shadow_busy[5] = 1;
+    written_commit(5, 0, "commit while the old bank holds a job");
+    begin
+      int refused;
+      env.write_words(5, '{param_word(codes[0], 3), last}, refused);
+      if (refused != 2) tb_fail($sformatf("model took %0d writes to a busy bank", 2 - refused));
+      env.expect_err_bit(ERR_TAB_WRITE, 1, "writes to a busy bank");
+      env.clear_err();
+    end
+    env.sink.allowed_jobs = 1;
+    env.wait_outputs(decoded + 1);
+    env.wait_done(200000, "job on the busy bank");
+    env.sink.set_mode(SINK_ALWAYS);
+    shadow_busy[5] = 0;
+    host.read_expect(REG_TAB_STATUS, written_status(), '1, "TAB_STATUS after the job left");
+    write_free(5, '{param_word(codes[0], 3)}, "|F| written once the bank is free");
+    written_commit(5, 1, $sformatf("list word %0d written only while the bank was busy", 8 + nfix - 1));
+    write_free(5, '{last}, "last list word once the bank is free");
+    set_shadow(5, codes[0]);
+    written_commit(5, 0, "last list word written to the free bank");
+    written_decode(5, "jobs after the busy writes");
+
+    env.check_idle();
+    host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after the test");
   endtask
 endclass
