@@ -401,11 +401,11 @@ valid and the output always ready, the encoder takes at most 72 cycles per
 after the first four.
 
 A host write to the generator or dense-row region of any slot waits while the
-encoder reads those RAMs for a codeword. The encoder starts no new codeword
-while such a write waits, so the write is stored and its write response is
-valid at most ``max(Z + 5, 17)`` cycles after both its AW and W transfers have
-been accepted, with ``Z`` of the last codeword the encoder started up to that
-cycle. Where codes with ``Kb = 1`` are streamed, which only a build of two
+encoder reads those RAMs for a codeword. From the third cycle after both its
+AW and W transfers have been accepted, the encoder starts no new codeword until
+the write is stored, so its write response is valid at most ``max(Z + 5, 17)``
+cycles after those transfers, with ``Z`` of the last codeword the encoder
+started. Where codes with ``Kb = 1`` are streamed, which only a build of two
 partitions accepts, the bound is ``max(Z + 14, 17)``.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
