@@ -18,7 +18,7 @@ set latencies {
   dj_regs    {0.605 0.277}
   dj_codetab {4.924 2.839}
   dj_jobq    {0.658 0.298}
-  dj_stats   {0.709 0.400}
+  dj_stats   {0.594 0.284}
   dj_out     {2.065 0.959}
   dj_synd    {0.840 0.403}
   dj_sched   {0.403 0.182}
