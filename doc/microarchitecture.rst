@@ -834,17 +834,17 @@ The constraint file holds the figures below. A figure from the clock tree step
 =========== ======== ============= ============= ===============
 Unit        Build    Latency, slow Latency, fast Taken from
 =========== ======== ============= ============= ===============
-dj_part     4 lanes  1.262 ns      0.563 ns      routed tree
-dj_regs     shipped  0.592 ns      0.271 ns      clock tree step
+dj_part     4 lanes  1.263 ns      0.613 ns      routed tree
+dj_regs     shipped  0.605 ns      0.277 ns      routed tree
 dj_codetab  shipped  4.924 ns      2.839 ns      clock tree step
-dj_jobq     shipped  0.804 ns      0.438 ns      clock tree step
-dj_stats    shipped  0.709 ns      0.400 ns      clock tree step
-dj_llrin    24 lanes 2.275 ns      1.375 ns      clock tree step
+dj_jobq     shipped  0.663 ns      0.300 ns      routed tree
+dj_stats    shipped  0.594 ns      0.284 ns      routed tree
+dj_llrin    16 lanes 2.132 ns      1.322 ns      clock tree step
 dj_enc      8 lanes  1.836 ns      1.045 ns      clock tree step
-dj_out      shipped  2.011 ns      0.941 ns      routed tree
-dj_synd     shipped  0.840 ns      0.403 ns      clock tree step
-dj_sched    shipped  0.451 ns      0.227 ns      clock tree step
-dj_mexch    8 lanes  1.134 ns      0.502 ns      routed tree
+dj_out      shipped  2.065 ns      0.959 ns      routed tree
+dj_synd     shipped  0.827 ns      0.380 ns      routed tree
+dj_sched    shipped  0.403 ns      0.182 ns      routed tree
+dj_mexch    8 lanes  1.044 ns      0.475 ns      routed tree
 =========== ======== ============= ============= ===============
 
 A net takes the deadline of its sender's class, which follows from the logic

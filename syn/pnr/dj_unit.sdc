@@ -17,10 +17,10 @@ if {[info exists ::env(DESIGN_NAME)]} {
 set latencies {
   dj_regs    {0.605 0.277}
   dj_codetab {4.924 2.839}
-  dj_jobq    {0.658 0.298}
+  dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}
   dj_out     {2.065 0.959}
-  dj_synd    {0.840 0.403}
+  dj_synd    {0.827 0.380}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.263 0.613}
   dj_mexch:DJ_CFG_L8  {1.044 0.475}

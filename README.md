@@ -28,7 +28,7 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | --- | --- |
 | AXI4-Lite registers, error status, interrupt | built, tested at the top level |
 | Submission queue of 32 descriptors, completion queue of 32 entries, reject jobs | built, tested |
-| Eight code slots, two banks each, commit with validation, bank reference counts | built, tested |
+| Eight code slots, two banks each, commit with validation of the parameters and of the words written since reset, bank reference counts | built, tested |
 | 512-bit LLR stream, requantization, shortening, spread puncturing, length check, start-of-frame marking | built, tested |
 | Split-Row min-sum decoder, 4 partitions of 80 lanes, 5-bit messages, two interleaved frames, early termination | built, tested against the model |
 | Full min-sum mode (minimum exchange across partitions in two pipelined compare stages) | built, tested against the model |
@@ -143,11 +143,11 @@ one OpenSTA run links the whole hierarchical netlist, so the paths between the
 partitions and the shared units are timed. Setup is checked at the slow corner
 (1.08 V, 125 °C) and hold at the fast corner (1.32 V, -40 °C), with wire-load
 estimates, an ideal clock and no placement. A flat run was not attempted. The
-figures come from the RTL with the code-table port registers and the
-registered code-table writes, before the port registers of the latest layout
-attempt (statistics read, queue capture, encoder and decoder posts, the
-three-cycle commit check and the reference counts), which `make synth` has not
-run on.
+figures come from an earlier RTL, before the port registers of the later layout
+attempts (statistics read, queue capture, encoder and decoder posts, the
+three-cycle commit check and the reference counts), the registered table
+request and written flags of dj_codetab and the local reset stage of dj_out,
+which `make synth` has not run on.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
@@ -193,9 +193,8 @@ port traces (every `dj_ldpc` port in every cycle) are identical on the two: 612,
 1,389 and 642 cycles. The Icarus reset check of the whole netlist from X finds
 every control output known after reset, with an AXI4-Lite access and a stream
 beat in the first cycle after reset behaving as specified. These results come
-from the RTL with the code-table port registers and the registered code-table
-writes, before the port registers of the latest layout attempt, which `make
-gate` has not run on. The earlier difference in cycle counts between netlist and RTL came from
+from the same earlier RTL as the synthesis figures, and `make gate` has not run
+on the changes since. The earlier difference in cycle counts between netlist and RTL came from
 the testbench, which drew its stimulus from the same random generator as the
 checkers bound into the RTL, so one seed gave different stimulus on the two
 (verification plan, section Gate-level checks). The target took about 77
@@ -207,118 +206,96 @@ and one constraint file at 10.417 ns (microarchitecture, section Layout). A
 unit whose run cannot finish in about three hours is laid out with fewer lanes
 and every other field at its shipped value: the partition (dj_part with its
 rotate networks, dj_vnu, dj_agen and dj_cnu) with 4 lanes, dj_enc as a whole
-and dj_mexch with 8, and dj_llrin with 24. At 10, 16 and 24 lanes and at the
-shipped size these were still in detailed routing after 100 minutes. dj_regs,
-dj_jobq, dj_codetab, dj_stats, dj_sched, dj_out and dj_synd run at the shipped
-size. The wiring between units is timed only by `make synth`. Every port
-budget counts from a virtual clock at the unit's own insertion delay, and
-dj_codetab, dj_llrin and dj_out have dies sized to their macros.
+and dj_mexch with 8, and dj_llrin with 16. dj_llrin needs 16 lanes for its LLR
+RAMs to map to SRAM macros (3 per RAM against 13 in the shipped build), which
+the macros of smaller builds do not. dj_regs, dj_jobq, dj_codetab, dj_stats,
+dj_sched, dj_out and dj_synd run at the shipped size. The wiring between units
+is timed only by `make synth`.
 
-The present RTL sends every port that missed in earlier attempts from a flop:
-the statistics read address and enable of dj_regs, the error events and bank
-release of dj_enc, the bank release and the other end-of-job posts of dj_out,
-the bank binding and reject of dj_jobq (loaded one cycle after the push from
-its capture register), and the code parameters, active bank, valid flags and
-busy flag of dj_codetab (port registers loaded from the next state). dj_jobq
-captures its pushes in one register per queue, dj_codetab checks a commit over
-three cycles and updates its bank reference counts from precomputed values,
-and the dj_llrin read data has a deadline class of its own. The clock pin of
-dj_sched, dj_synd, dj_jobq and dj_mexch is placed alone, because the router
-left two spacing violations between the clock net and the data pins beside
-it. The macros of dj_codetab and dj_out are placed in fixed columns. dj_part
-and dj_mexch give the flops behind their flop-class outputs a later clock from
-a buffer chain ahead of hold repair. dj_codetab pairs its macros on the clock
-tree, replaces the reset buffer chains of placement repair by a tree, and
-delays the early branches of its register tree until they meet its latest
-flop at the fast corner. dj_out repairs hold at its ports 0.5 ns past the
-shared margin.
-
-The routed clock tree is faster than the estimate of the clock tree step, by
-0.28 ns at the fast corner in the 8-lane dj_mexch and 0.62 ns in dj_out, and
-its earliest flops move less than its latest. Against a virtual clock at the
-estimate, outputs launched from flops lose that much hold after routing. The
-final report now writes the routed latencies, and the reduced dj_part and
-dj_mexch take their figure from the routed tree of an earlier run. Runs of
-dj_part and dj_mexch with the estimate (commit a97cf49) finished with hold
--0.1427 ns and -0.0845 ns at outputs, and both passed hold when their routed
-designs were timed again against their own routed figures; their new runs
-below repeat the whole flow with those figures. dj_out, dj_jobq, dj_codetab,
-dj_enc and dj_llrin still use the estimate.
+Every port budget counts from a virtual clock at the unit's own clock insertion
+delay. The constraint file takes that figure from the routed tree of the unit's
+previous finished run, or from the estimate of the clock tree step where the
+unit has none. The final report times the routed design a second time with the
+figure of its own routed tree, and that timing is the result. The timing
+against the constraint file's figure is kept in the report for information.
+The flow's hooks set options and place macros and pins, and none builds a net.
+The macros of dj_codetab, dj_llrin and dj_out are placed in fixed columns, and
+the clock pin of dj_sched, dj_synd, dj_jobq and dj_mexch is placed alone,
+because the router left spacing violations between the clock net and the data
+pins beside it. dj_part and dj_mexch pass without the clock chains that were
+inserted ahead of their port flops in earlier attempts.
 
 The rows below come from runs of `make pnr` (one unit each, through
-`syn/pnr/pnr.sh`), each at the commit named; the result column says whether
-the run finished, was stopped by the flow, or was stopped. A row from an
-earlier commit stands because the unit's RTL and the constraints it reads are
-unchanged from that commit to the present one. Up to six runs shared an
-otherwise idle 8-core machine, and runs that could not finish before the CI
-check were stopped; stopped runs have no result, and their stage is given only
-to show how far they came. Setup is the worst slack at the slow corner, hold
-the worst at the fast corner.
+`syn/pnr/pnr.sh`), up to six at once on an 8-core machine that also ran test
+builds. The commit named holds the RTL and the constraints the unit read; a
+row stands for the present tree where the unit's RTL and constraints are
+unchanged since that commit, except where the row says otherwise. Runs that
+could not finish before the CI check were stopped, and a stopped run has no
+result; its stage and its figures after the repair that follows global routing
+(estimated wiring) are given only to show how far it came. Setup and recovery
+are the worst slack at the slow corner, hold and removal the worst at the fast
+corner, all against the unit's own routed figure.
 
-| Unit | Size | Commit | Result | Setup, slow | Hold, fast |
-| --- | --- | --- | --- | --- | --- |
-| dj_regs | shipped | 7eff04a | finished in 19 min: routed, no router violation, PASS | +0.1214 ns | +0.1341 ns |
-| dj_sched | shipped | 16267cd | finished: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns |
-| dj_stats | shipped | 7eff04a | finished in 40 min: routed, no router violation, PASS | +0.2471 ns | +0.0187 ns |
-| dj_synd | shipped | c00610d | finished in 77 min: 6,274 cells, routed, no router violation, PASS | +0.0123 ns | +0.1268 ns (recovery +4.6599 ns, removal +0.2650 ns) |
-| dj_mexch | 8 lanes | cd34cae | finished in 57 min: 11,509 cells, routed, no router violation, PASS | +0.3228 ns | +0.0600 ns (recovery +5.5949 ns, removal +0.3729 ns) |
-| dj_part | 4 lanes | 9199afd | finished in 80 min: 17,787 cells, routed, no router violation, PASS | +0.3543 ns | +0.0724 ns (recovery +0.2662 ns, removal +0.4475 ns) |
-| dj_enc | 8 lanes | bcf7364 | finished in 191 min: 27,918 cells, routed, no router violation, FAIL | -0.2782 ns from `hold_i` to `u_core.i_word_q[102]` | -0.2104 ns from the `u_out.release_code_o[0]` flop to `release_code_o[0]` (recovery +0.4752 ns, removal +0.6394 ns) |
-| dj_jobq | shipped | 7eff04a | finished: routed, no router violation, FAIL (hold repaired to 0.1 ns) | +0.3438 ns | -0.0081 ns at `reject_o`, driven from a flop |
-| dj_out | shipped | 6ff23b4 | finished in 93 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.4042 ns | -0.2775 ns from the `cq_entry_o[6]` flop to `stat_o[6]` (recovery +0.0468 ns, removal +1.0495 ns) |
-| dj_codetab | shipped | b16d90b | stopped in detailed routing after 102 min (30,112 violations after the first iteration) | -1.073 ns at `tab_rsp_err_o` after the repair that follows global routing | +0.125 ns after that repair |
-| dj_llrin | 24 lanes | 8ae9478 | stopped in detailed routing after 51 min (first iteration) | +0.092 ns after the repair of the clock tree step | hold repaired to its 0.2 ns margin in that step |
+| Unit | Size | Commit | Result | Setup, slow | Hold, fast | Recovery, removal | Routed figure, slow and fast |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| dj_regs | shipped | 8e0fa40 with the final report of 82a7e95 | finished in 23 min: 793 cells, routed, no router violation, PASS | +0.0586 ns | +0.1257 ns | +3.9990 ns, +0.2436 ns | 0.605 ns, 0.277 ns |
+| dj_sched | shipped | 82a7e95 | finished in 37 min: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns | +0.9215 ns, +0.3648 ns | 0.403 ns, 0.182 ns |
+| dj_stats | shipped | 82a7e95 | finished in 48 min: 5,981 cells, routed, no router violation, PASS | +0.1321 ns | +0.1347 ns | +0.4876 ns, +0.1888 ns | 0.594 ns, 0.284 ns |
+| dj_synd | shipped | 82a7e95 | finished in 107 min: 6,274 cells, routed, no router violation, PASS | +0.0123 ns | +0.1498 ns | +4.6729 ns, +0.2420 ns | 0.827 ns, 0.380 ns |
+| dj_mexch | 8 lanes | 82a7e95 | finished in 82 min: 11,509 cells, routed, no router violation, PASS | +0.2328 ns | +0.0870 ns | +5.6849 ns, +0.3459 ns | 1.044 ns, 0.475 ns |
+| dj_part | 4 lanes | 82a7e95 | finished in 154 min: 17,787 cells, routed, no router violation, PASS | +0.3553 ns | +0.0224 ns | +0.2652 ns, +0.4975 ns | 1.263 ns, 0.613 ns |
+| dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
+| dj_out | shipped | 82a7e95, RTL before the local reset stage | finished in 139 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.1774 ns | -0.0276 ns from the output beat register to `m_out_o[134]` | -0.1546 ns at the reset of `fix_q[2]`, +0.7347 ns | 2.065 ns, 0.959 ns |
+| dj_enc | 8 lanes | 82a7e95 | stopped after 181 min in the third iteration of detailed routing (27,782 violations) | +0.021 ns after the repair that follows global routing | -0.011 ns after that repair | | |
+| dj_codetab | shipped | 8e0fa40 with the final report of 82a7e95 | stopped after 130 min in the first iteration of detailed routing (37,599 violations at 80 %) | -0.451 ns at a parameter register after the repair that follows global routing | -0.106 ns after that repair | | |
+| dj_llrin | 16 lanes | fb63daa | stopped after 96 min in the second iteration of detailed routing (28,411 violations at 50 %) | -0.934 ns after the repair that follows global routing | +0.173 ns after that repair | | |
 
-dj_regs, dj_sched, dj_stats, dj_synd, dj_part and dj_mexch pass. dj_out and dj_jobq
-finish with every net routed and no router violation but miss hold at ports
-driven from flops. In dj_out the routed tree reaches its latest flop at
-0.941 ns at the fast corner against the figure of 1.529 ns. Timed again
-against its routed figure (2.011 ns and 0.941 ns), the same routed dj_out meets
-hold (+0.0546 ns) but misses setup by 0.0913 ns at `stat_o[31]`, because its
-repair had padded the ports against the later figure; no run has repeated the
-flow with the routed figure. Timed on one placement before repair, the padded
-clock tree and the reset tree of dj_codetab bring hold at its macro inputs from
--0.767 ns to +0.398 ns and recovery from -23.5 ns to +1.633 ns, and its full
-run no longer stops at the buffer limit. It misses setup instead: its balanced register tree captures the code-table requests up to
-0.9 ns before its figure at the slow corner, and the paths from `tab_req_i`
-through the unit to `enc_hold_o`, `tab_req_ready_o` and `tab_rsp_err_o` miss
-their 2.75 ns of logic budget by about 1 ns with any tree. dj_llrin at 20 and
-24 lanes stopped the global router of the installed OpenROAD on a heap
-underflow (GRT-0183) in the repair after global routing, a known fault of that
-router; the 24-lane run above skips that repair, and at 16 lanes the macro
-placer found no arrangement. The figures after global routing or clock tree
-synthesis use estimated wiring and come from the flow's repair at that stage.
+dj_regs, dj_sched, dj_stats, dj_synd, dj_part and dj_mexch pass against their
+own routed figures. dj_jobq, which missed hold at `reject_o` by 0.0081 ns
+against the estimate its constraints counted from, passes with its routed
+figure in the constraint file. dj_out misses
+hold by 0.0276 ns at a block output and recovery by 0.1546 ns. Its reset
+reaches the farthest flop through a chain of about 18 buffers from placement
+repair, 6.4 ns after the port, which the budget of the synchronized reset
+(3.5 ns after the edge) leaves no room for. The present dj_out therefore
+takes its reset through a local stage of its own, released one cycle after the
+block synchronizer, so that its tree has a whole cycle; no layout has run on it
+yet. The hold miss at `m_out_o` was covered in earlier attempts by a wider hold
+target at the ports, a hook that is gone. dj_enc no longer misses setup at
+`hold_i`, which now arrives from a flop in dj_codetab, but its detailed routing
+did not converge in three hours on a loaded machine. dj_codetab now takes its
+table requests through an input register and answers from flops, with no
+reset on its parameter banks, and misses setup after global routing at the
+parameter registers, which are also its `code_o` port registers and sit
+between the request register and the `code_o` pins across a die sized to 28
+macros. dj_llrin at 16 lanes keeps the repair after global routing, which did
+not hit the router's heap underflow (GRT-0183) this time, and still misses setup
+by 0.934 ns after it.
 
 ## Known issues
 
 - `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats,
-  dj_synd, dj_part (4 lanes) and dj_mexch (8 lanes) pass. dj_jobq misses hold
-  by 0.0081 ns at `reject_o`, a port driven from a flop, in its fourth finished
-  attempt; it is repaired to 0.1 ns of hold, not the shared 0.2 ns, because
-  repair to 0.2 ns stops the flow at its buffer limit on the hold loops of its
-  queue entries. dj_out misses hold by 0.2775 ns at `stat_o`, a port driven
-  from a flop, in its second finished attempt, because its routed tree runs
-  0.62 ns ahead of the latency figure its ports count from; timed against its
-  routed figure it misses setup by 0.0913 ns instead. dj_codetab has no
-  finished run: its last run was stopped in detailed routing with setup
-  -1.073 ns after repair, from its balanced register tree and from the
-  `tab_req_i` paths through the unit, which miss their logic budget by about
-  1 ns. dj_enc (8 lanes) finishes in 191 minutes and misses setup by
-  0.2782 ns at an input path and hold by 0.2104 ns at a flop-driven output,
-  the two ways a latency figure later than the routed tree shows. dj_llrin has no finished run: at 20 and 24 lanes the global
-  router stopped on a heap underflow (a fault of the installed OpenROAD), and
-  the 24-lane run that skips the repair after global routing was stopped in
-  detailed routing. dj_jobq, dj_out, dj_codetab, dj_enc and dj_llrin still
-  count their ports from the latency estimate of the clock tree step, which
-  the routed tree undercuts.
+  dj_synd, dj_jobq, dj_part (4 lanes) and dj_mexch (8 lanes) pass against their
+  own routed figures. dj_out finished and misses hold by 0.0276 ns at
+  `m_out_o` and recovery by 0.1546 ns at its reset tree; its RTL has since
+  taken a local reset stage for the recovery miss, which no layout has run on.
+  dj_enc (8 lanes), dj_codetab and dj_llrin (16 lanes) have no finished run:
+  each was stopped in detailed routing to leave the machine to the CI check,
+  dj_codetab with setup -0.451 ns and dj_llrin with setup -0.934 ns after the
+  repair that follows global routing, and dj_enc with setup and hold within
+  0.03 ns of zero there. dj_codetab, dj_enc and dj_llrin still count their
+  ports from the estimate of the clock tree step. dj_jobq is repaired to
+  0.1 ns of hold instead of the shared 0.2 ns, because repair to 0.2 ns stops
+  the flow at its buffer limit on the hold loops of its queue entries.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
-  24 lanes, because their runs at larger sizes did not finish in about three
+  16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
-- `make synth` and `make gate` have not run on the port registers and
-  flop-driven enables added in dj_regs, dj_enc, dj_out, dj_jobq and
-  dj_codetab for the latest two layout attempts. The synthesis and
-  gate-level figures above come from the RTL before them. `make elab` of the
-  shipped build passes on the present RTL.
+- `make synth` and `make gate` have not run on the present RTL: the port
+  registers and flop-driven enables of dj_regs, dj_enc, dj_out and dj_jobq,
+  the registered table request, flop answers and written flags of dj_codetab,
+  and the local reset stage of dj_out. The synthesis and gate-level figures
+  above come from the RTL before them. `make elab` of the shipped build passes
+  on the present RTL.
 - The 2-core CI wall time (107 min 26 s, close to its limit of 120 minutes)
   was taken on a loaded machine and on an older tree. No figure on an idle
   2-core machine exists.
