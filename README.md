@@ -234,7 +234,11 @@ could not finish before the CI check were stopped, and a stopped run has no
 result; its stage and its figures after the repair that follows global routing
 (estimated wiring) are given only to show how far it came. Setup and recovery
 are the worst slack at the slow corner, hold and removal the worst at the fast
-corner, all against the unit's own routed figure.
+corner, all against the unit's own routed figure. Apart from dj_jobq, each run
+repaired against the figure the constraint file held before it (the estimate of
+the clock tree step, or an earlier routed tree for dj_out, dj_part and
+dj_mexch), and the constraint file now holds the routed figure of the run in
+the unit's row.
 
 | Unit | Size | Commit | Result | Setup, slow | Hold, fast | Recovery, removal | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -253,8 +257,7 @@ corner, all against the unit's own routed figure.
 dj_regs, dj_sched, dj_stats, dj_synd, dj_part and dj_mexch pass against their
 own routed figures. dj_jobq, which missed hold at `reject_o` by 0.0081 ns
 against the estimate its constraints counted from, passes with its routed
-figure in the constraint file. dj_out misses
-hold by 0.0276 ns at a block output and recovery by 0.1546 ns. Its reset
+figure in the constraint file. dj_out misses hold by 0.0276 ns at a block output and recovery by 0.1546 ns. Its reset
 reaches the farthest flop through a chain of about 18 buffers from placement
 repair, 6.4 ns after the port, which the budget of the synchronized reset
 (3.5 ns after the edge) leaves no room for. The present dj_out therefore
