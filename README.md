@@ -107,7 +107,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 23 min 5 s on an otherwise idle machine, clean clone, empty HOME (200 checks passed, none failed), of which 13 min 57 s in lint and the builds | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 22 min 16 s on an otherwise idle machine, clean clone, empty HOME (209 checks passed, none failed), of which 12 min 40 s in lint and the builds | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
