@@ -114,6 +114,33 @@ if {$::env(DESIGN_NAME) eq "dj_codetab"} {
   }
 }
 
+# x aligned so that the Metal2 pins of the macros lie on their tracks
+proc dj_align_x {x dbu} {
+  set pitch 420
+  set phase 200
+  set units [expr {round($x * $dbu)}]
+  return [expr {($units - $phase + $pitch - 1) / $pitch * $pitch + $phase}]
+}
+
+# a macro placed and locked at database units, with the halo the macro placer would leave
+# around it, since the placer skips locked macros
+proc dj_place_locked {name x_units y_units orient halo_x halo_y} {
+  set block [ord::get_db_block]
+  set core [ord::get_db_core]
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  place_macro -macro_name $name \
+    -location [list [expr {$x_units / double($dbu)}] [expr {$y_units / double($dbu)}]] \
+    -orientation $orient -exact
+  set inst [$block findInst $name]
+  $inst setPlacementStatus LOCKED
+  set box [$inst getBBox]
+  odb::dbBlockage_create $block \
+    [expr {max([$core xMin], [$box xMin] - round($halo_x * $dbu))}] \
+    [expr {max([$core yMin], [$box yMin] - round($halo_y * $dbu))}] \
+    [expr {min([$core xMax], [$box xMax] + round($halo_x * $dbu))}] \
+    [expr {min([$core yMax], [$box yMax] + round($halo_y * $dbu))}]
+}
+
 # The macro placer set two dj_out macros with their pin edges facing across a channel of
 # two halos, where no cell fits, so every pin net ran to the ends of that channel and global
 # routing overflowed there. The 12 macros are therefore placed here in two columns of three
@@ -143,13 +170,6 @@ if {$::env(DESIGN_NAME) eq "dj_out"} {
   set outer [expr {0.1 * $spare}]
   set inner [expr {0.4 * $spare}]
 
-  # x aligned so that the Metal2 pins of the macros lie on their tracks
-  proc dj_align_x {x dbu} {
-    set pitch 420
-    set phase 200
-    set units [expr {round($x * $dbu)}]
-    return [expr {($units - $phase + $pitch - 1) / $pitch * $pitch + $phase}]
-  }
   set column_x [list [dj_align_x $::env(RTLMP_FENCE_LX) $dbu] \
     [expr {[dj_align_x [expr {$::env(RTLMP_FENCE_UX) - $width}] $dbu] - 420}]]
 
@@ -163,19 +183,7 @@ if {$::env(DESIGN_NAME) eq "dj_out"} {
       foreach orient {R0 MX} {
         set name [lindex $macros $index]
         set row_units [expr {[$core yMin] + round(($y * $dbu - [$core yMin]) / $row_height) * $row_height}]
-        place_macro -macro_name $name \
-          -location [list [expr {$column_units / double($dbu)}] [expr {$row_units / double($dbu)}]] \
-          -orientation $orient -exact
-        set inst [[ord::get_db_block] findInst $name]
-        $inst setPlacementStatus LOCKED
-
-        # halo as the macro placer would leave it, since it skips locked macros
-        set box [$inst getBBox]
-        odb::dbBlockage_create [ord::get_db_block] \
-          [expr {max([$core xMin], [$box xMin] - round($halo_x * $dbu))}] \
-          [expr {max([$core yMin], [$box yMin] - round($halo_y * $dbu))}] \
-          [expr {min([$core xMax], [$box xMax] + round($halo_x * $dbu))}] \
-          [expr {min([$core yMax], [$box yMax] + round($halo_y * $dbu))}]
+        dj_place_locked $name $column_units $row_units $orient $halo_x $halo_y
         incr index
         set y [expr {$y + $height + 2 * $halo_y}]
       }
@@ -227,17 +235,11 @@ if {$::env(DESIGN_NAME) eq "dj_llrin"} {
   set outer [expr {0.1 * $spare}]
   set inner [expr {0.8 * $spare / ($word_cols - 1)}]
 
-  # Metal2 pins on their tracks, rows on the row grid
-  proc dj_llrin_align_x {x dbu} {
-    set pitch 420
-    set phase 200
-    set units [expr {round($x * $dbu)}]
-    return [expr {($units - $phase + $pitch - 1) / $pitch * $pitch + $phase}]
-  }
+  # rows on the row grid
   set row_height [[[lindex [[ord::get_db_block] getRows] 0] getSite] getHeight]
   set columns [list \
-    [dj_llrin_align_x $::env(RTLMP_FENCE_LX) $dbu] [dj_llrin_column $macros 0 1 $word_cols] \
-    [expr {[dj_llrin_align_x [expr {$::env(RTLMP_FENCE_UX) - $width}] $dbu] - 420}] \
+    [dj_align_x $::env(RTLMP_FENCE_LX) $dbu] [dj_llrin_column $macros 0 1 $word_cols] \
+    [expr {[dj_align_x [expr {$::env(RTLMP_FENCE_UX) - $width}] $dbu] - 420}] \
     [dj_llrin_column $macros 2 3 $word_cols]]
 
   # The upper macro of a pair sits a whole number of rows above the lower one, just under
@@ -248,19 +250,7 @@ if {$::env(DESIGN_NAME) eq "dj_llrin"} {
     foreach {lower upper} $column {
       set row_units [expr {[$core yMin] + round(($y * $dbu - [$core yMin]) / $row_height) * $row_height}]
       foreach name [list $lower $upper] orient {R0 MX} {
-        place_macro -macro_name $name \
-          -location [list [expr {$column_units / double($dbu)}] [expr {$row_units / double($dbu)}]] \
-          -orientation $orient -exact
-        set inst [[ord::get_db_block] findInst $name]
-        $inst setPlacementStatus LOCKED
-
-        # the halo that the macro placer would leave around it
-        set box [$inst getBBox]
-        odb::dbBlockage_create [ord::get_db_block] \
-          [expr {max([$core xMin], [$box xMin] - round($halo_x * $dbu))}] \
-          [expr {max([$core yMin], [$box yMin] - round($halo_y * $dbu))}] \
-          [expr {min([$core xMax], [$box xMax] + round($halo_x * $dbu))}] \
-          [expr {min([$core yMax], [$box yMax] + round($halo_y * $dbu))}]
+        dj_place_locked $name $column_units $row_units $orient $halo_x $halo_y
         set row_units [expr {$row_units + $pair_rows * $row_height}]
       }
       set y [expr {$row_units / double($dbu) - $pair_rows * $row_height / double($dbu) + $height + $inner}]
