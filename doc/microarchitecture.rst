@@ -89,19 +89,23 @@ added cycles cost no throughput.
 Request                              Decided                       Ready high     Takes effect
 ==================================== ============================= ============== ======================
 refused write                        R + 1                         R + 2          none
-parameter or shift write             R + 1                         R + 2          end of R + 1
+parameter or shift write             R + 1                         R + 2          end of R + 2
 generator or dense-row write         first cycle from R + 2 with   decision + 1   end of decision + 1
                                      the RAM free
 commit                               R + 2                         R + 3          end of R + 3
 ==================================== ============================= ============== ======================
 
-A write takes effect when it is decided. The parameter registers and the bank
-valid bit change at the end of that cycle, and a RAM is written in the next
-cycle from registers that hold its strobe, address, data and word enables. In the
-first layout of dj_codetab the path from ``tab_req_i`` through the request decode
-into the enables, addresses and data of the 28 macros took about 9.4 ns at the
-slow corner. A commit flips the active bank at the end of the cycle in which its
-ready is high, so ``active_o`` and ``valid_o`` show the new bank from the cycle
+A write is decided in one cycle and lands in the next. The bank valid bit
+changes at the end of the decision cycle. The parameter registers and their
+written flags are loaded in the next cycle under 16 one-hot bank write enables
+registered in the decision cycle, with the index and data still in the request
+register, and a RAM is written in that cycle from registers that hold its strobe,
+address, data and word enables. In the first layout of dj_codetab the path from
+``tab_req_i`` through the request decode into the enables, addresses and data of
+the 28 macros took about 9.4 ns at the slow corner, and in the layout with the
+request register the decision's fanout into the enables of the 2,128 parameter
+registers missed setup by 0.37 ns. A commit flips the active bank at the end
+of the cycle in which its ready is high, so ``active_o`` and ``valid_o`` show the new bank from the cycle
 in which BVALID first rises. dj_codetab checks whether the shadow is busy in the
 decision cycle, two cycles after the AW and W transfers.
 
@@ -113,7 +117,13 @@ request until it is answered, so the slot and the shadow cannot change during
 the check. With the select and the validation in one cycle behind the request
 port, the check missed setup by 2.34 ns after clock tree synthesis. Split this
 way, the select and the validation each keep more than 4 ns of slack at the slow
-corner before layout, enough for the 1.5 ns of skew in the unit.
+corner before layout, enough for the 1.5 ns of skew in the unit. The bank select
+itself is decoded from ``tab_req_i`` and the active bits into 16 one-hot flops
+when the request is captured, so that every leg of the select starts at a flop.
+Decoded from the request register, the select and its wire across the
+parameter registers missed setup by 0.45 ns in layout. No bank flips between the
+capture and the select, because a flip needs an answer and a request is
+captured only while none is pending.
 
 Reset and written flags
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -836,7 +846,7 @@ Unit        Build    Latency, slow Latency, fast Taken from
 =========== ======== ============= ============= ===============
 dj_part     4 lanes  1.263 ns      0.613 ns      routed tree
 dj_regs     shipped  0.605 ns      0.277 ns      routed tree
-dj_codetab  shipped  4.924 ns      2.839 ns      clock tree step
+dj_codetab  shipped  3.590 ns      2.562 ns      clock tree step
 dj_jobq     shipped  0.663 ns      0.300 ns      routed tree
 dj_stats    shipped  0.594 ns      0.284 ns      routed tree
 dj_llrin    16 lanes 2.132 ns      1.322 ns      clock tree step

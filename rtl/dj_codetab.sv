@@ -117,11 +117,15 @@ module dj_codetab
   logic                       req_err;
   logic                       commit_ok;
   logic                       commit_check_q;
+  logic     [      CODES-1:0] commit_sel_q  [2];
+  dj_code_t                   commit_code_d;
+  logic     [PARAM_WORDS-1:0] commit_written_d;
   dj_code_t                   commit_code_q;
   logic     [PARAM_WORDS-1:0] commit_written_q;
   logic                       commit_flip;
   logic                       write_any;
   logic                       write_param;
+  logic     [      CODES-1:0] param_we_q    [2];
   logic                       write_shift;
   logic                       write_gen;
   logic                       write_dense;
@@ -248,10 +252,37 @@ module dj_codetab
   assign commit_ok = params_ok(commit_code_q)
       && words_written(commit_written_q, commit_code_q.n_fix);
 
+  // The 16-way bank select is decoded from the port into one-hot flops beside the request
+  // register, so that each select leg starts at a flop. Decoded from the request register, the
+  // select and its fanout across the parameter registers missed setup by 0.45 ns in layout. No
+  // bank flips between the capture and the commit's second cycle: a flip needs an answer, and a
+  // request is taken only when none is pending.
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        commit_sel_q[0][slot] <= (tab_req_i.code == SLOT_W'(slot)) && active_q[slot];
+        commit_sel_q[1][slot] <= (tab_req_i.code == SLOT_W'(slot)) && !active_q[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    commit_code_d = '0;
+    commit_written_d = '0;
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (commit_sel_q[bank][slot]) begin
+          commit_code_d = commit_code_d | code_q[slot][bank];
+          commit_written_d = commit_written_d | written_q[slot][bank];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_commit && !commit_check_q) begin
-      commit_code_q    <= code_q[req_code][req_bank];
-      commit_written_q <= written_q[req_code][req_bank];
+      commit_code_q    <= commit_code_d;
+      commit_written_q <= commit_written_d;
     end
   end
 
@@ -292,8 +323,9 @@ module dj_codetab
   // the move into the fix register that starts dense-row reads a cycle later.
   assign enc_hold_o = hold_q;
 
-  // A write takes effect when it is accepted, a cycle ahead of its answer. A commit flips the
-  // bank in the cycle of its answer, so that the flip shows at the ports with the response.
+  // A write is decided a cycle ahead of its answer and lands in the next cycle from registers.
+  // A commit flips the bank in the cycle of its answer, so that the flip shows at the ports with
+  // the response.
   assign commit_flip = ready_q && req_q.commit && !err_q;
   assign write_any = req_write && req_answer && !req_err;
   assign write_param = write_any && (req_q.region == TAB_PARAM);
@@ -301,19 +333,25 @@ module dj_codetab
   assign write_gen = write_any && (req_q.region == TAB_GEN);
   assign write_dense = write_any && (req_q.region == TAB_DENSE);
 
-  // The RAMs are written one cycle after acceptance, from registers, so that no macro input
-  // depends on the request decode. The address holds the bank that was inactive at acceptance,
-  // and no commit can flip it before the write lands, because the request in that cycle was the
-  // write.
+  // The RAMs and the parameter registers are written one cycle after acceptance, from
+  // registers, so that no macro input and no parameter register enable depends on the request
+  // decode. The address holds the bank that was inactive at acceptance, and no commit can flip
+  // it before the write lands, because the request in that cycle was the write. The request
+  // register still holds the write's index and data in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_write_q <= 1'b0;
       gen_write_q   <= 1'b0;
       dense_write_q <= 1'b0;
+      param_we_q    <= '{default: '0};
     end else begin
       shift_write_q <= write_shift;
       gen_write_q   <= write_gen;
       dense_write_q <= write_dense;
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        param_we_q[0][slot] <= write_param && (req_code == SLOT_W'(slot)) && !req_bank;
+        param_we_q[1][slot] <= write_param && (req_code == SLOT_W'(slot)) && req_bank;
+      end
     end
   end
 
@@ -347,29 +385,33 @@ module dj_codetab
   // Parameters. The banks have no reset, because a commit refuses a bank with a word that was
   // not written since reset. They are also the code_o port registers.
   always_ff @(posedge clk_i) begin
-    if (write_param) begin
-      if (req_q.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
-        code_q[req_code][req_bank].z  <= req_q.data[6:0];
-        code_q[req_code][req_bank].nb <= req_q.data[14:8];
-        code_q[req_code][req_bank].mb <= req_q.data[18:16];
-      end
-      if (req_q.index == TAB_INDEX_W'(PARAM_DECODE)) begin
-        code_q[req_code][req_bank].k_split      <= req_q.data[3:0];
-        code_q[req_code][req_bank].k_full       <= req_q.data[7:4];
-        code_q[req_code][req_bank].full_default <= req_q.data[8];
-        code_q[req_code][req_bank].llr_shift    <= req_q.data[14:12];
-      end
-      if (req_q.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
-        code_q[req_code][req_bank].n_short <= req_q.data[12:0];
-        code_q[req_code][req_bank].n_punct <= req_q.data[22:16];
-      end
-      if (req_q.index == TAB_INDEX_W'(PARAM_NFIX)) begin
-        code_q[req_code][req_bank].n_fix <= req_q.data[3:0];
-      end
-      for (int unsigned f = 0; f < NFIX_MAX; f++) begin
-        if (req_q.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
-          code_q[req_code][req_bank].fpos[f].lane <= req_q.data[6:0];
-          code_q[req_code][req_bank].fpos[f].col  <= req_q.data[10:8];
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        if (param_we_q[bank][slot]) begin
+          if (req_q.index == TAB_INDEX_W'(PARAM_SHAPE)) begin
+            code_q[slot][bank].z  <= req_q.data[6:0];
+            code_q[slot][bank].nb <= req_q.data[14:8];
+            code_q[slot][bank].mb <= req_q.data[18:16];
+          end
+          if (req_q.index == TAB_INDEX_W'(PARAM_DECODE)) begin
+            code_q[slot][bank].k_split      <= req_q.data[3:0];
+            code_q[slot][bank].k_full       <= req_q.data[7:4];
+            code_q[slot][bank].full_default <= req_q.data[8];
+            code_q[slot][bank].llr_shift    <= req_q.data[14:12];
+          end
+          if (req_q.index == TAB_INDEX_W'(PARAM_LENGTH)) begin
+            code_q[slot][bank].n_short <= req_q.data[12:0];
+            code_q[slot][bank].n_punct <= req_q.data[22:16];
+          end
+          if (req_q.index == TAB_INDEX_W'(PARAM_NFIX)) begin
+            code_q[slot][bank].n_fix <= req_q.data[3:0];
+          end
+          for (int unsigned f = 0; f < NFIX_MAX; f++) begin
+            if (req_q.index == TAB_INDEX_W'(PARAM_FPOS + f)) begin
+              code_q[slot][bank].fpos[f].lane <= req_q.data[6:0];
+              code_q[slot][bank].fpos[f].col  <= req_q.data[10:8];
+            end
+          end
         end
       end
     end
@@ -383,10 +425,14 @@ module dj_codetab
         written_q[slot][0] <= '0;
         written_q[slot][1] <= '0;
       end
-    end else if (write_param) begin
-      for (int unsigned word = 0; word < PARAM_WORDS; word++) begin
-        if (req_q.index == TAB_INDEX_W'(word_index(word))) begin
-          written_q[req_code][req_bank][word] <= 1'b1;
+    end else begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          for (int unsigned word = 0; word < PARAM_WORDS; word++) begin
+            if (param_we_q[bank][slot] && req_q.index == TAB_INDEX_W'(word_index(word))) begin
+              written_q[slot][bank][word] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -731,7 +777,19 @@ module dj_codetab
 
   write_lands_before_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shift_write_q || gen_write_q || dense_write_q |-> !commit_flip);
+      shift_write_q || gen_write_q || dense_write_q || param_we_q[0] != '0 || param_we_q[1] != '0
+      |-> !commit_flip);
+
+  param_write_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_param |=> req_valid_q && req_q == $past(req_q)
+      && param_we_q[$past(req_bank)] == (CODES'(1) << $past(req_code))
+      && param_we_q[!$past(req_bank)] == '0);
+
+  commit_select_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_commit && !commit_check_q |-> commit_sel_q[req_bank] == (CODES'(1) << req_code)
+      && commit_sel_q[!req_bank] == '0);
 
   for (genvar slot = 0; slot < CODES; slot++) begin : g_port_checks
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank

@@ -16,7 +16,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # tree as well.
 set latencies {
   dj_regs    {0.605 0.277}
-  dj_codetab {4.924 2.839}
+  dj_codetab {3.590 2.562}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}
   dj_out     {2.065 0.959}
