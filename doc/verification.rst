@@ -1069,7 +1069,8 @@ compiles the concurrent form of each property (``disable iff``, ``|->``), and
 the top-level testbench binds it as well, so every top-level test checks the
 properties on the shipped configuration. The proofs read the RTL with
 ``SYNTHESIS`` defined, so the units' own assertions are left out and the
-library clock gate is read as a functional model.
+library clock gate is read as a functional model
+(``dv/formal/cells/sg13g2_lgcp_1.v``).
 
 Queues are checked with a tracked element. The solver picks one push (or two in
 dj_fifo) and the data it carries, and the tracking registers count the entries

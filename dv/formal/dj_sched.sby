@@ -25,7 +25,7 @@ cover: smtbmc yices
 
 [script]
 read_verilog -lib syn/dj_tech_stubs.v
-read_verilog dv/mutants/eqy/sg13g2_lgcp_1.v
+read_verilog dv/formal/cells/sg13g2_lgcp_1.v
 read_slang -DSYNTHESIS -DFORMAL --top dj_fv_sched_top -f rtl/dj_ldpc.f dv/formal/dj_fv_fifo.sv dv/formal/dj_fv_jobq.sv dv/formal/dj_fv_llrin.sv dv/formal/dj_fv_sched.sv dv/formal/dj_fv_out.sv dv/formal/dj_fv_bind.sv dv/formal/dj_fv_sched_top.sv
 prep -top dj_fv_sched_top
 flatten
@@ -35,5 +35,4 @@ async2sync
 [files]
 rtl ../../rtl
 syn/dj_tech_stubs.v ../../syn/dj_tech_stubs.v
-dv/mutants/eqy/sg13g2_lgcp_1.v ../mutants/eqy/sg13g2_lgcp_1.v
 dv/formal ../formal

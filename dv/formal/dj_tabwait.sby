@@ -28,7 +28,7 @@ cover: smtbmc yices
 
 [script]
 read_verilog -lib syn/dj_tech_stubs.v
-read_verilog dv/mutants/eqy/sg13g2_lgcp_1.v
+read_verilog dv/formal/cells/sg13g2_lgcp_1.v
 ~one_column: read_slang -DSYNTHESIS -DFORMAL --top dj_fv_tabwait_top -f rtl/dj_ldpc.f dv/formal/dj_fv_tabwait.sv dv/formal/dj_fv_tabwait_top.sv
 one_column: read_slang -DSYNTHESIS -DFORMAL -DDJ_FV_ONE_COLUMN --top dj_fv_tabwait_top -f rtl/dj_ldpc.f dv/formal/dj_fv_tabwait.sv dv/formal/dj_fv_tabwait_top.sv
 prep -top dj_fv_tabwait_top
@@ -42,5 +42,4 @@ async2sync
 [files]
 rtl ../../rtl
 syn/dj_tech_stubs.v ../../syn/dj_tech_stubs.v
-dv/mutants/eqy/sg13g2_lgcp_1.v ../mutants/eqy/sg13g2_lgcp_1.v
 dv/formal ../formal
