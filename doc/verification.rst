@@ -617,10 +617,11 @@ KILLED             the test fails with the fault, by a check, an assertion or a
 SURVIVED           the test passes, and the run fails
 KNOWN-SURVIVED     the test passes and the row is listed in
                    ``dv/mutants/known_survivors.txt`` with its reason
-EQUIVALENT         the test passes and the waiver column records an equivalence proof
 WAIVED             the test passes and the waiver column gives a reason (two rows at most)
 TIMEOUT            the wall-clock limit of 900 s per test ran out, which is no kill and
                    fails the run
+KNOWN-TIMEOUT      the wall-clock limit ran out and the row is listed in
+                   ``dv/mutants/known_survivors.txt`` with its reason
 NOBUILD            the copy of its own did not build, which is no kill
 GONE               the line is no longer in the file
 FAIL               the test fails on the unmutated design, and the run fails
@@ -681,7 +682,9 @@ single schema build of a fresh tree, and its effect was not measured.
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-No row is waived as equivalent, so no equivalence proof is kept. M02 was
+No row is proved equivalent, so the tree keeps no equivalence proof and the
+runner has no verdict for one. A row whose waiver cites a proof is reported as
+WAIVED. M02 was
 proved equivalent with eqy while it changed the default of ``tab_req_ready_o``,
 because dj_regs reads that port only while its request is valid. Since the
 answers of the code table leave flops, the same fault raises the ready flop

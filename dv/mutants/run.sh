@@ -96,9 +96,7 @@ if [ "${1:-}" = --one ]; then
   elif [ -z "$line" ] || [[ "$line" == *"exit status 124"* ]]; then
     echo "MUTANT $id TIMEOUT ($times)"
   elif [[ "$line" == *" PASS "* ]]; then
-    if [[ "$waiver" == equivalent* ]]; then
-      echo "MUTANT $id EQUIVALENT ($times, $waiver)"
-    elif [ "$waiver" != - ]; then
+    if [ "$waiver" != - ]; then
       echo "MUTANT $id WAIVED ($times, survives: $waiver)"
     else
       echo "MUTANT $id SURVIVED ($times)"
@@ -251,12 +249,11 @@ killed=$(count KILLED)
 survived=$(count SURVIVED)
 timeouts=$(count TIMEOUT)
 waived=$(count WAIVED)
-equivalent=$(count EQUIVALENT)
 nobuild=$(count NOBUILD)
 gone=$(count GONE)
 failed=$(count FAIL)
 known_failing_rows=$(count KNOWN-FAIL)
-echo "mutants: $killed killed, $survived survived, $timeouts timed out, $equivalent equivalent, $waived waived," \
+echo "mutants: $killed killed, $survived survived, $timeouts timed out, $waived waived," \
   "$nobuild not built, $gone gone, $failed not run (test fails unmutated)," \
   "$known_failing_rows waiting for a known-failing test," \
   "$(wc -l <<< "$rows") selected, $(($(date +%s) - started))s"
