@@ -632,15 +632,25 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The CI run of the units whose own tests pass covered all 32 rows in one schema
-build of the shipped testbench, in 199 s. 30 rows were killed, M22 by test
-``out_stall_full``, M17 by ``shortened`` and six (M09, M10, M20, M26, M27, M29)
-by the progress watchdog. That run came before the code-table request was
-registered. M02 then followed its line from the default of ``tab_req_ready_o``
-to the default of ``req_answer``, which loads the ready flop, and was run on its
-own on the p2 build, with seeds 1 and 2, both in a copy of its own and in the
-schema form behind ``+MUTANT=M02``. The test passes on the same builds without
-the fault.
+The table holds 31 rows in 11 units, 16 of them in control units and 15 in
+datapath units. Every unit of the table is listed in ``dv/mutants/ci_units.txt``,
+so ``make mutants-ci`` runs the whole table from one schema build of the shipped
+testbench. A row is killed only when its test fails with the fault at the seed
+of the row and passes at that seed without it. A stop by the progress watchdog
+is a kill, because the watchdog counts simulated cycles, but a run past the
+wall-clock limit or a copy that does not build is not. Where the first test of a
+row missed the fault, the row names a test that catches it, for example
+``out_stall_full`` for M22 and ``shortened`` for M17.
+
+Each run ends with one line that counts the rows of every verdict. The README,
+section Measured results, gives the check totals of the latest CI run, in which
+every killed row is a passed check and every surviving row a failed one.
+
+When the code-table request was registered, M02 followed its line from the
+default of ``tab_req_ready_o`` to the default of ``req_answer``, which loads the
+ready flop. It was run on its own on the p2 build, with seeds 1 and 2, both in a
+copy of its own and in the schema form behind ``+MUTANT=M02``. The test passes
+on the same builds without the fault.
 
 ===== ============ =============== ================ ===============================================
 Row   Unit         Test            Verdict          Result
