@@ -99,15 +99,16 @@ A write is decided in one cycle and lands in the next. The bank valid bit
 changes at the end of the decision cycle. The parameter registers and their
 written flags are loaded in the next cycle under 16 one-hot bank write enables
 registered in the decision cycle, with the index and data still in the request
-register, and a RAM is written in that cycle from registers that hold its strobe,
-address, data and word enables. In the first layout of dj_codetab the path from
-``tab_req_i`` through the request decode into the enables, addresses and data of
-the 28 macros took about 9.4 ns at the slow corner, and in the layout with the
-request register the decision's fanout into the enables of the 2,128 parameter
-registers missed setup by 0.37 ns. A commit flips the active bank at the end
-of the cycle in which its ready is high, so ``active_o`` and ``valid_o`` show the new bank from the cycle
-in which BVALID first rises. dj_codetab checks whether the shadow is busy in the
-decision cycle, two cycles after the AW and W transfers.
+register, and a RAM is written in that cycle from registers that hold its
+strobe, address, data and word enables. In the first layout of dj_codetab the
+path from ``tab_req_i`` through the request decode into the enables, addresses
+and data of the 28 macros took about 9.4 ns at the slow corner, and in the
+layout with the request register the decision's fanout into the enables of the
+2,128 parameter registers missed setup by 0.37 ns. A commit flips the active
+bank at the end of the cycle in which its ready is high, so ``active_o`` and
+``valid_o`` show the new bank from the cycle in which BVALID first rises.
+dj_codetab checks whether the shadow is busy in the decision cycle, two cycles
+after the AW and W transfers.
 
 A commit is answered three cycles after it reaches dj_codetab. The request
 register holds the slot, the next cycle registers the shadow's parameters and
@@ -130,12 +131,12 @@ Reset and written flags
 
 Only control state takes the asynchronous reset: the request valid bit, the
 ready, error and hold flops, the commit check flag, the active banks, the bank
-valid bits, the written flags, the reference counts and the RAM strobes. The
-parameter banks (2,128 flops in the shipped build), the request register, the
-commit check's registers, the RAM write and read registers and the port
-registers have no reset. Each of them is read only while a control bit with a
-reset marks it as loaded, except the port registers, which are loaded in every
-cycle, during reset as well.
+valid bits, the written flags, the reference counts, the parameter write enables
+and the RAM strobes. The parameter banks (2,128 flops in the shipped build), the
+request register, the commit check's registers and bank select, the RAM write
+and read registers and the port registers have no reset. Each of them is read
+only while a control bit with a reset marks it as loaded, except the port
+registers, which are loaded in every cycle, during reset as well.
 
 The parameters are guarded by one written flag per parameter word that a commit
 can use (indices 0 to 3 and 8 to 15) and bank, 192 flags in all. Reset clears

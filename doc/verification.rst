@@ -323,8 +323,8 @@ t_tab_traffic_enc    every word of another code written in random order, back to
                      again under an output stall, while idle and while streaming. Each
                      last word (generator, dense-row or parameter) and its commit go at
                      the shortest spacing, and the next codeword is offered right after
-                     the commit. Every generator and dense-row write made while codewords
-                     stream is checked against the code-table write wait
+                     the commit. Every generator and dense-row write made while
+                     codewords stream is checked against the code-table write wait
 t_tab_traffic_dec    shifts and parameters of another code written in random order,      table
                      back to back, into the shadow of the slot that decodes noiseless
                      and noisy frames, then six commits alternating the two codes, with

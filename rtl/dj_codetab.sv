@@ -334,8 +334,8 @@ module dj_codetab
   assign write_dense = write_any && (req_q.region == TAB_DENSE);
 
   // The RAMs and the parameter registers are written one cycle after acceptance, from
-  // registers, so that no macro input and no parameter register enable depends on the request
-  // decode. The address holds the bank that was inactive at acceptance, and no commit can flip
+  // registers, so that no macro input and no parameter register enable waits for the accept
+  // decision. The address holds the bank that was inactive at acceptance, and no commit can flip
   // it before the write lands, because the request in that cycle was the write. The request
   // register still holds the write's index and data in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -786,6 +786,10 @@ module dj_codetab
       && param_we_q[$past(req_bank)] == (CODES'(1) << $past(req_code))
       && param_we_q[!$past(req_bank)] == '0);
 
+  param_write_decided :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      param_we_q[0] != '0 || param_we_q[1] != '0 |-> $past(write_param));
+
   commit_select_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_commit && !commit_check_q |-> commit_sel_q[req_bank] == (CODES'(1) << req_code)
@@ -797,6 +801,13 @@ module dj_codetab
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           bank_valid_q[slot][bank] |-> words_written(written_q[slot][bank], code_q[slot][bank].n_fix)
           && params_ok(code_q[slot][bank]));
+    end
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_landing
+      param_lands_in_free_shadow :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          param_we_q[bank][slot] |-> active_q[slot] != 1'(bank) && ref_q[slot][bank] == '0
+          && !bank_valid_q[slot][bank]);
     end
 
     valid_port_matches :
