@@ -157,7 +157,9 @@ module dj_llrin
   logic                      data_done_q;
   logic                      append;
   logic                      pop;
+  logic                      enough;
   logic      [      Z_W-1:0] take;
+  logic      [  COUNT_W-1:0] base_pop;
   logic      [  COUNT_W-1:0] base;
   logic      [  COUNT_W-1:0] count_next;
   gear_t                     shifted;
@@ -336,9 +338,15 @@ module dj_llrin
 
   // gearbox: pop one column from the head, append one beat behind what is left
   assign append = beat_valid_q && (count_q <= COUNT_W'(APPEND_MAX));
-  assign pop = col_valid_q && ((count_q >= COUNT_W'(col_need_q)) || data_done_q);
+  assign enough = (count_q >= COUNT_W'(col_need_q));
+  assign pop = col_valid_q && (enough || data_done_q);
   assign take = pop ? col_need_q : '0;
-  assign base = (count_q >= COUNT_W'(take)) ? count_q - COUNT_W'(take) : '0;
+
+  // Both outcomes of the pop are computed from the registers and the pop only selects, because
+  // the placement shift waits for the base. With the pop, take, subtract and compare in series
+  // the gearbox missed setup by 0.93 ns in layout.
+  assign base_pop = enough ? count_q - COUNT_W'(col_need_q) : '0;
+  assign base = pop ? base_pop : count_q;
   assign count_next = base + (append ? COUNT_W'(beat_amount_q) : '0);
 
   always_comb begin
