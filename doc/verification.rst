@@ -354,6 +354,24 @@ t_tab_written        both banks of every slot loaded, then a reset. Each of para
                      ERR_STATUS and all of TAB_STATUS, a refused commit on a slot
                      without a valid bank is followed by a reject job, and every slot
                      that commits decodes a noiseless and a noisy frame
+t_tab_banks          sixteen codes of differing shape and parameters, two in each slot,  banks
+                     loaded back to back with the parameter words last, then new
+                     parameters in every bank. A code that repeats a case has its
+                     information columns rotated, so no two banks share an H. Every
+                     commit is followed by a noisy frame on its slot, and some by a
+                     noiseless frame or an encoder codeword. Commits come right after
+                     the slot's last parameter word or right after words 0 to 2 written
+                     to another slot. In the first round that other shadow then lacks
+                     word 3, and where the commit must be refused it is complete. Each
+                     second bank first leaves out one word that the commit uses, a
+                     parameter word or a list word, and that commit is refused. On the
+                     even slots the word after the missing one goes to the old bank
+                     right behind the accepted commit, while a held job is bound to it,
+                     and is refused. Two more commits then decode on that bank
+                     unchanged. On the same slots the word behind the commit of new
+                     parameters goes to the new shadow, which is free, and the later
+                     commit of that bank depends on it. TAB_STATUS and ERR_STATUS are
+                     read after every burst
 t_edge_sq            32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
                      cycle after a response. The push after the one that fills the
                      queue, offered right after its response or right after a count

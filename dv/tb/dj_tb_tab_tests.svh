@@ -67,6 +67,16 @@ class dj_tab_tests;
   bit slot_valid[8];
   bit shadow_busy[8];
 
+  // tab_banks, the image each shadow gets next and the parameter words it must not get yet
+  dj_tab_code bank_next[8];
+  bit [15:0] bank_skip[8];
+  int unsigned early_words;
+  int unsigned refused_commits;
+  int unsigned refused_writes;
+  int unsigned follow_writes;
+  dj_enc_word bank_enc_words[$];
+  dj_code_info bank_enc_codes[$];
+
   bit feeding;
   bit feeder_running;
   bit traffic_on;
@@ -87,6 +97,7 @@ class dj_tab_tests;
       "tab_traffic_dec": t_dec();
       "tab_commit_bind": t_bind();
       "tab_written": t_written();
+      "tab_banks": t_banks();
       default: tb_fail({"unknown test ", name});
     endcase
   endtask
@@ -1429,5 +1440,461 @@ class dj_tab_tests;
 
     env.check_idle();
     host.read_expect(REG_ERR, 0, '1, "ERR_STATUS after the test");
+  endtask
+
+  // cases that load on the build, in the order the sixteen banks take them
+  function void bank_cases(ref string cases[$]);
+    cases.delete();
+    if (env.cfg.parts == 2) cases.push_back("s4");
+    cases.push_back("s8");
+    cases.push_back("c1920");
+    cases.push_back("c2048");
+    cases.push_back("w4");
+    if (env.cfg.lanes >= 80) cases.push_back("z80");
+    if (env.cfg.lanes >= 73) cases.push_back("c5256");
+  endfunction
+
+  // n_short is the code's number, so codes of one case never share it
+  function string bank_overrides(int k, int q);
+    return $sformatf("n_short=%0d q=%0d llr_shift=%0d k_split=%0d k_full=%0d mode=%0d", k, q,
+                     (3 * k) % 4, 2 + (3 * k) % 7, 2 + (5 * k) % 7, (k % 3 == 2) ? 1 : 0);
+  endfunction
+
+  // The encoder check reads its shifts and list by code name, so every code of this test is
+  // entered under its own name before a codeword can bind it.
+  function void bank_register(dj_tab_code code);
+    dj_enc_table entry;
+    entry = new();
+    entry.from_image(code.words);
+    enc.tables[{code.info.case_name, " ", code.info.overrides}] = entry;
+  endfunction
+
+  // Shifts of information column j move by an offset of their own, and the generator rows move
+  // with them, so the lanes of that column are relabelled. The code keeps its shape, list and
+  // dense rows, and the generator stays exact, but H is not the case's H.
+  function void rotate_columns(dj_tab_code code, int rotation);
+    logic [31:0] gen[int];
+    int offset[72];
+    dj_code_info info;
+    info = code.info;
+    for (int j = 0; j < info.kb; j++) offset[j] = int'(urange(1, info.z - 1));
+    foreach (code.words[w]) begin
+      if (code.words[w].region == 32'(TAB_GEN)) gen[int'(code.words[w].index)] = code.words[w].data;
+    end
+    foreach (code.words[w]) begin
+      tab_word_t word;
+      int row;
+      int column;
+      word = code.words[w];
+      row = int'(word.index) / 16;
+      column = int'(word.index) % 128;
+      if (word.region == 32'(TAB_SHIFT) && int'(word.index) / 128 < info.mb && column < info.kb) begin
+        word.data = 32'((int'(word.data[6:0]) + offset[column]) % info.z);
+      end
+      if (word.region == 32'(TAB_GEN) && row < info.z) begin
+        for (int b = 0; b < 32; b++) begin
+          int position;
+          int source;
+          position = 32 * (int'(word.index) % 16) + b;
+          if (position / 6 >= info.kb || position % 6 >= info.mb) continue;
+          source = ((row + offset[position/6]) % info.z) * 16 + int'(word.index) % 16;
+          word.data[b] = gen.exists(source) ? gen[source][b] : 1'b0;
+        end
+      end
+      code.words[w] = word;
+    end
+    code.info = new();
+    code.info.case_name = code.case_name;
+    code.info.overrides = $sformatf("%s, columns rotated (%0d)", code.overrides, rotation);
+    code.info.from_image(code.words);
+  endfunction
+
+  function dj_tab_code bank_code(string case_name, string overrides, int rotation);
+    dj_tab_code code;
+    code = image_of(case_name, overrides);
+    if (rotation > 0) rotate_columns(code, rotation);
+    if (code.info.n_short >= code.info.kb * (code.info.z - code.info.q)) begin
+      tb_fail({"n_short too large for ", code.describe()});
+    end
+    bank_register(code);
+    return code;
+  endfunction
+
+  // new parameter words over the shifts, generator and dense rows of base
+  function dj_tab_code bank_variant(dj_tab_code base, string overrides);
+    dj_tab_code code;
+    tab_word_t params[$];
+    string rotation;
+    env.model.image(base.case_name, overrides, params);
+    code = new();
+    code.case_name = base.case_name;
+    code.overrides = overrides;
+    foreach (params[w]) if (params[w].region == 32'(TAB_PARAM)) code.words.push_back(params[w]);
+    foreach (base.words[w]) if (base.words[w].region != 32'(TAB_PARAM)) code.words.push_back(base.words[w]);
+    rotation = base.info.overrides.substr(base.overrides.len(), base.info.overrides.len() - 1);
+    code.info = new();
+    code.info.case_name = code.case_name;
+    code.info.overrides = {overrides, rotation};
+    code.info.from_image(code.words);
+    bank_register(code);
+    return code;
+  endfunction
+
+  function bit same_shifts(dj_code_info a, dj_code_info b);
+    if (a.z != b.z || a.nb != b.nb || a.mb != b.mb) return 0;
+    for (int i = 0; i < a.mb; i++) begin
+      for (int j = 0; j < a.nb; j++) if (a.shift[i][j] != b.shift[i][j]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // parameter words of a code in index order, or its other words, skipped indices left out
+  function void bank_part(dj_tab_code code, bit params, bit [15:0] skip, ref tab_word_t words[$]);
+    words.delete();
+    foreach (code.words[w]) begin
+      if ((code.words[w].region == 32'(TAB_PARAM)) != params) continue;
+      if (params && code.words[w].index < 16 && skip[code.words[w].index]) continue;
+      words.push_back(code.words[w]);
+    end
+  endfunction
+
+  function void bank_segment(ref dj_reg_write writes[$], input int slot, input tab_word_t words[$]);
+    int next_region;
+    int next_index;
+    next_region = -1;
+    next_index = -1;
+    add_words(writes, slot, words, next_region, next_index);
+  endfunction
+
+  // words 0 to 2 of the image another slot's shadow gets next, which leave that shadow without
+  // word 3 in the first round and complete once it has been loaded
+  function void bank_early(ref dj_reg_write writes[$], input int other);
+    tab_word_t words[$];
+    if (bank_next[other] == null) return;
+    bank_part(bank_next[other], 1, bank_skip[other] | 16'hfff8, words);
+    bank_segment(writes, other, words);
+    early_words += words.size();
+  endfunction
+
+  function void bank_commit(ref dj_reg_write writes[$], input int slot, input bit refuse,
+                            input string what);
+    dj_reg_write write;
+    bit error;
+    error = env.model.commit(slot);
+    if (error != refuse) begin
+      tb_fail($sformatf("%s: model %s the commit of slot %0d", what, error ? "refused" : "accepted",
+                        slot));
+    end
+    write = reg_write(REG_TAB_COMMIT, slot, $sformatf("TAB_COMMIT slot %0d, %s", slot, what));
+    if (refuse) begin
+      write.wanted = RESP_SLVERR;
+      refused_commits++;
+    end else begin
+      committed(slot);
+      slot_valid[slot] = 1;
+    end
+    writes.push_back(write);
+  endfunction
+
+  // TAB_DATA with no TAB_ADDR ahead of it, so it goes to the index after the last word written
+  function void bank_follow(ref dj_reg_write writes[$], input int slot, input tab_word_t word,
+                            input bit refuse, input string what);
+    dj_reg_write write;
+    bit error;
+    error = env.model.tab(slot, word);
+    if (error != refuse) begin
+      tb_fail($sformatf("%s: model %s the write to slot %0d index %0d", what,
+                        error ? "refused" : "accepted", slot, word.index));
+    end
+    write = reg_write(REG_TAB_DATA, word.data, $sformatf("TAB_DATA slot %0d index %0d, %s", slot,
+                                                         word.index, what), int'(word.region));
+    if (refuse) begin
+      write.wanted = RESP_SLVERR;
+      refused_writes++;
+    end
+    follow_writes++;
+    writes.push_back(write);
+  endfunction
+
+  // valid and active bits of every slot, and the busy bit of one slot
+  task automatic bank_check(string what, logic [31:0] errors_wanted, int busy_slot = -1);
+    logic [31:0] wanted;
+    logic [31:0] mask;
+    logic [31:0] errors;
+    wanted = 0;
+    mask = 0;
+    for (int slot = 0; slot < 8; slot++) begin
+      mask |= 32'h3 << (4 * slot);
+      wanted |= 32'({1'(env.active_bank[slot]), slot_valid[slot]}) << (4 * slot);
+    end
+    if (busy_slot >= 0) begin
+      mask |= 32'h4 << (4 * busy_slot);
+      wanted |= 32'h4 << (4 * busy_slot);
+    end
+    host.read_expect(REG_TAB_STATUS, wanted, mask, {"TAB_STATUS after ", what});
+    env.read_err(errors);
+    if (errors != errors_wanted) begin
+      tb_fail($sformatf("%s: ERR_STATUS 0x%03x, expected 0x%03x", what, errors, errors_wanted));
+    end
+    if (errors != 0) env.clear_err();
+  endtask
+
+  function bit slot_has_jobs(int slot);
+    foreach (env.sb.pushed_q[n]) if (env.sb.pushed_q[n].slot == slot) return 1;
+    foreach (env.sb.expect_q[n]) if (env.sb.expect_q[n].slot == slot) return 1;
+    return 0;
+  endfunction
+
+  // no codeword in the encoder and no job left on the given slots
+  task automatic bank_drain(int slots[$]);
+    enc.wait_done(100000, "encoder idle before a table burst");
+    for (int cycle = 0; ; cycle++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (slots[n]) if (slot_has_jobs(slots[n])) waiting = 1;
+      if (!waiting) break;
+      if (cycle > 200000) tb_fail("jobs on a slot about to be written not out");
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(3);
+  endtask
+
+  // The SNR is set per symbol, because Eb/N0 alone leaves the LLRs of the low-rate shortened codes
+  // near zero after requantization, and a noiseless frame of them would decode to all zeros.
+  task automatic bank_jobs(int slot, bit noiseless);
+    real rate_db;
+    rate_db = 10.0 * $log10(env.code_of(slot).rate());
+    env.job_with_frame(env.desc(slot, int'(urange(4, 12)), int'(urange(0, 2)), chance(60)),
+                       env.encoded_frame(slot, 1.0 + 0.5 * real'(urange(0, 4)) - rate_db),
+                       chance(30) ? 20 : 0);
+    if (noiseless) begin
+      env.job_with_frame(env.desc(slot, 8, int'(urange(0, 2)), 1),
+                         env.encoded_frame(slot, 3.0 - rate_db, 1));
+    end
+  endtask
+
+  function void bank_codeword(int slot);
+    bank_enc_words.push_back(enc.send_new(slot, chance(30) ? 20 : 0));
+    bank_enc_codes.push_back(env.code_of(slot));
+  endfunction
+
+  // Sixteen codes in the eight slots, each slot with two shapes and every code with parameters
+  // of its own, then the parameters of every bank changed once. A code that repeats a case
+  // gets its information columns rotated, so that no two banks share an H.
+  task automatic t_banks();
+    dj_tab_code first[8];
+    dj_tab_code second[8];
+    dj_tab_code third[8];
+    dj_tab_code fourth[8];
+    dj_tab_code all[$];
+    string cases[$];
+    int missing[8];
+    int none[$];
+    enc.start();
+    env.sink.set_mode(SINK_RANDOM);
+    env.sink.ready_percent = 70;
+    enc.monitor.mode = ENC_SINK_RANDOM;
+    enc.monitor.ready_percent = 80;
+
+    bank_cases(cases);
+    for (int k = 0; k < 16; k++) begin
+      string case_name;
+      int reuse;
+      int q;
+      dj_tab_code code;
+      case_name = cases[k % cases.size()];
+      reuse = k / cases.size();
+      q = (k % 4 == 1) ? 1 : 0;
+      code = bank_code(case_name, bank_overrides(k, q), reuse);
+      if (k % 2 == 0) first[k/2] = code;
+      else second[k/2] = code;
+    end
+    for (int slot = 0; slot < 8; slot++) begin
+      third[slot] = bank_variant(first[slot], bank_overrides(16 + slot, first[slot].info.q));
+      fourth[slot] = bank_variant(second[slot], bank_overrides(24 + slot, second[slot].info.q));
+    end
+    foreach (first[slot]) all.push_back(first[slot]);
+    foreach (second[slot]) all.push_back(second[slot]);
+    foreach (third[slot]) all.push_back(third[slot]);
+    foreach (fourth[slot]) all.push_back(fourth[slot]);
+
+    // every bank must tell itself apart from every other by its shifts or shape and by word 0 or 2
+    foreach (all[a]) begin
+      for (int b = a + 1; b < all.size(); b++) begin
+        bit params_differ;
+        params_differ = param_word(all[a], 0).data != param_word(all[b], 0).data
+                        || param_word(all[a], 2).data != param_word(all[b], 2).data;
+        if (!params_differ) tb_fail({"same shape and n_short: ", all[a].describe(), " and ", all[b].describe()});
+        if (a < 16 && b < 16 && same_shifts(all[a].info, all[b].info)) begin
+          tb_fail({"same H: ", all[a].describe(), " and ", all[b].describe()});
+        end
+      end
+    end
+
+    // the word each second bank leaves out: parameter words, the first, second and last list words
+    missing = '{0, 1, 2, 3, 8, 7 + second[5].info.nfix, 1, 9};
+    foreach (missing[slot]) begin
+      if (missing[slot] >= 8 + second[slot].info.nfix) tb_fail({"too few list words in ", second[slot].describe()});
+      if (slot % 2 == 0 && missing[slot] + 1 >= 8 + first[slot].info.nfix) begin
+        tb_fail({"too few list words in ", first[slot].describe()});
+      end
+    end
+    foreach (all[n]) $display("TAB banks: code %0d %s", n, all[n].describe());
+
+    // first banks, each image with its parameter words last
+    foreach (first[slot]) bank_next[slot] = first[slot];
+    for (int slot = 0; slot < 8; slot++) begin
+      dj_reg_write writes[$];
+      tab_word_t words[$];
+      int other;
+      other = (slot + 1) % 8;
+      bank_drain(none);
+      bank_part(first[slot], 0, 0, words);
+      bank_segment(writes, slot, words);
+      bank_part(first[slot], 1, 0, words);
+      bank_segment(writes, slot, words);
+      set_shadow(slot, first[slot]);
+      if (slot % 2 == 1) bank_early(writes, other);
+      bank_commit(writes, slot, 0, "first bank");
+      burst(writes);
+      bank_check($sformatf("first commit of slot %0d", slot), 0);
+      bank_next[slot] = second[slot];
+      bank_skip[slot] = 16'(1) << missing[slot];
+      bank_jobs(slot, 1);
+      if (slot % 3 == 0) bank_codeword(slot);
+    end
+
+    // second banks with one word never written, then that word and the commit
+    for (int slot = 0; slot < 8; slot++) begin
+      dj_reg_write writes[$];
+      tab_word_t words[$];
+      tab_word_t word;
+      bit hold;
+      hold = slot % 2 == 0;
+      if (slot % 2 == 1) bank_drain('{slot - 1});
+      else bank_drain(none);
+      bank_part(second[slot], 0, 0, words);
+      bank_segment(writes, slot, words);
+      bank_part(second[slot], 1, bank_skip[slot], words);
+      bank_segment(writes, slot, words);
+      set_shadow(slot, second[slot]);
+      if (slot % 2 == 1) bank_early(writes, slot - 1);
+      bank_commit(writes, slot, 1, $sformatf("word %0d never written", missing[slot]));
+      burst(writes);
+      bank_check($sformatf("commit of slot %0d without word %0d", slot, missing[slot]),
+                 32'(1) << ERR_COMMIT);
+      bank_jobs(slot, 0);
+
+      // a job holds the old bank while the word after the missing one is written to it
+      writes.delete();
+      if (hold) begin
+        env.wait_done(200000, "jobs out before the held job");
+        env.sink.set_mode(SINK_GATED);
+        env.sink.allowed_jobs = 0;
+        env.job_with_frame(env.desc(slot, 12, int'(urange(0, 2)), 0),
+                           env.encoded_frame(slot, 2.0 - 10.0 * $log10(env.code_of(slot).rate())));
+      end
+      word = param_word(second[slot], missing[slot]);
+      bank_segment(writes, slot, '{word});
+      bank_commit(writes, slot, 0, $sformatf("word %0d written", missing[slot]));
+      if (hold) begin
+        word = param_word(first[slot], missing[slot] + 1);
+        word.data ^= 32'h1;
+        bank_follow(writes, slot, word, 1, "old bank held by a job");
+      end
+      burst(writes);
+      bank_check($sformatf("commit of slot %0d with word %0d", slot, missing[slot]),
+                 hold ? 32'(1) << ERR_TAB_WRITE : 0, hold ? slot : -1);
+      bank_next[slot] = third[slot];
+      bank_skip[slot] = 0;
+      bank_jobs(slot, 1);
+      if (hold) begin
+        env.sink.set_mode(SINK_RANDOM);
+        bank_drain('{slot});
+        for (int n = 0; n < 2; n++) begin
+          writes.delete();
+          bank_commit(writes, slot, 0, (n == 0) ? "old bank again" : "second bank again");
+          burst(writes);
+          bank_check($sformatf("commit %0d of slot %0d after the refused write", n + 2, slot), 0);
+          bank_jobs(slot, n == 0);
+        end
+      end
+      if (slot % 3 == 1) bank_codeword(slot);
+    end
+
+    // new parameters in the first banks; on even slots the next word goes to the new shadow
+    // right behind the commit
+    for (int slot = 0; slot < 8; slot++) begin
+      dj_reg_write writes[$];
+      tab_word_t words[$];
+      int other;
+      other = (slot + 1) % 8;
+      bank_drain('{slot, other});
+      if (slot % 2 == 0) begin
+        bank_part(third[slot], 1, 16'h2, words);
+        bank_segment(writes, slot, words);
+        bank_segment(writes, slot, '{param_word(third[slot], 1)});
+        set_shadow(slot, third[slot]);
+        bank_commit(writes, slot, 0, "new parameters in the first bank");
+        bank_follow(writes, slot, param_word(fourth[slot], 2), 0, "new shadow right after the commit");
+      end else begin
+        bank_part(third[slot], 1, 0, words);
+        bank_segment(writes, slot, words);
+        set_shadow(slot, third[slot]);
+        bank_early(writes, other);
+        bank_commit(writes, slot, 0, "new parameters in the first bank");
+      end
+      burst(writes);
+      bank_check($sformatf("third commit of slot %0d", slot), 0);
+      bank_next[slot] = fourth[slot];
+      bank_skip[slot] = (slot % 2 == 0) ? 16'h4 : 16'h0;
+      bank_jobs(slot, slot % 2 == 1);
+      if (slot % 3 == 2) bank_codeword(slot);
+    end
+
+    // new parameters in the second banks, word 2 of the even slots already there
+    for (int slot = 0; slot < 8; slot++) begin
+      dj_reg_write writes[$];
+      tab_word_t words[$];
+      if (slot < 7) bank_drain('{slot, slot + 1});
+      else bank_drain('{slot});
+      bank_part(fourth[slot], 1, bank_skip[slot], words);
+      bank_segment(writes, slot, words);
+      set_shadow(slot, fourth[slot]);
+      if (slot % 2 == 1 && slot < 7) bank_early(writes, slot + 1);
+      bank_commit(writes, slot, 0, "new parameters in the second bank");
+      burst(writes);
+      bank_check($sformatf("fourth commit of slot %0d", slot), 0);
+      bank_next[slot] = null;
+      bank_jobs(slot, 1);
+      bank_codeword(slot);
+    end
+
+    enc.wait_done(100000, "end of test");
+    env.wait_done(200000, "end of test");
+    env.check_idle();
+    bank_check("the test", 0);
+
+    // every code decoded at least once and every codeword bound to the code of its commit
+    foreach (env.sb.finished_q[n]) begin
+      if (env.sb.finished_q[n].reject) tb_fail({env.sb.finished_q[n].name(), ": rejected"});
+    end
+    foreach (all[n]) begin
+      int jobs;
+      jobs = 0;
+      foreach (env.sb.finished_q[m]) if (env.sb.finished_q[m].code == all[n].info) jobs++;
+      if (jobs == 0) tb_fail({"no job decoded on ", all[n].describe()});
+    end
+    foreach (bank_enc_words[n]) begin
+      if (!bank_enc_words[n].bound || bank_enc_words[n].out == null) begin
+        tb_fail({bank_enc_words[n].name(), ": not out"});
+      end
+      if (bank_enc_words[n].code != bank_enc_codes[n]) begin
+        tb_fail({bank_enc_words[n].name(), ": not bound to ", bank_enc_codes[n].describe()});
+      end
+    end
+    $display("TAB banks: %0d codes, %0d jobs and %0d codewords, %0d commits refused, %0d writes right after a commit (%0d refused), %0d words to another slot ahead of a commit",
+             all.size(), env.sb.outputs, bank_enc_words.size(), refused_commits, follow_writes,
+             refused_writes, early_words);
   endtask
 endclass
