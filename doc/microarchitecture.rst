@@ -852,7 +852,7 @@ dj_jobq     shipped  0.663 ns      0.300 ns      routed tree
 dj_stats    shipped  0.594 ns      0.284 ns      routed tree
 dj_llrin    16 lanes 2.132 ns      1.322 ns      clock tree step
 dj_enc      8 lanes  1.836 ns      1.045 ns      clock tree step
-dj_out      shipped  2.065 ns      0.959 ns      routed tree
+dj_out      shipped  1.667 ns      0.811 ns      routed tree
 dj_synd     shipped  0.827 ns      0.380 ns      routed tree
 dj_sched    shipped  0.403 ns      0.182 ns      routed tree
 dj_mexch    8 lanes  1.044 ns      0.475 ns      routed tree

@@ -19,7 +19,7 @@ set latencies {
   dj_codetab {3.590 2.562}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}
-  dj_out     {2.065 0.959}
+  dj_out     {1.667 0.811}
   dj_synd    {0.827 0.380}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.263 0.613}
