@@ -243,81 +243,89 @@ stream is held by the testbench are not counted.
 Tests
 -----
 
-Every test runs with random backpressure on the decoded stream unless it says
-otherwise.
+The decoded stream is always ready unless a test holds it. The tests random,
+b2b, reject, reset_out, et_shift, nfix_zero, slots_high, et_limit, stats_sat,
+spec_llr, spec_tab_bits, tab_traffic_dec and tab_banks apply random
+backpressure to it for part or all of their traffic.
 
 ==================== =================================================================== =============
 Test                 Stimulus                                                            Covers
 ==================== =================================================================== =============
-t_regs               reset values, every register read and written                       registers
-t_regs_ro_wo         writes of read-only and reads of write-only registers               registers
-t_clean              noiseless codewords of both reference codes                         smoke
-t_random             random traffic on several slots, modes, limits and SNRs             model match
-t_b2b                back-to-back jobs on two codes, one slot committed to a third code  corner case
+regs                 reset values, every register read and written                       registers
+regs_ro_wo           writes of read-only and reads of write-only registers               registers
+clean                two noiseless 2,048-bit codewords with completion entries, one at   smoke
+                     the default limit with early termination and one at limit 8 in
+                     split mode
+random               random traffic on several slots, modes, limits and SNRs             model match
+b2b                  back-to-back jobs on two codes, one slot committed to a third code  corner case
                      while six jobs are bound to its old bank
-t_sq_full            pushes to a full submission queue, retried                          R1
-t_cq_full            completion queue left full while the output is held                 ordering
-t_reject             invalid slot and mode 3 between valid jobs                          R1
-t_commit_busy        commit while the old bank is bound, writes to the busy shadow       banks
-t_tab_range          out-of-range table writes and the index increment past the end      table
-t_commit_invalid     each commit validation rule, Nb = 2P - 1 included                   R4
-t_commit_twice       second commit before the old bank drains                            banks
-t_zero_llr           all-zero-LLR frames on plain, shortened and punctured codes         corner case
-t_tied               LLR magnitudes from a small set, so minima tie inside a part        corner case
-t_interleave         one frame ends at iteration 1 while its partner runs to the limit   R2, corner
-t_out_stall          output held stalled for a whole frame, then long random holds       corner case
-t_out_stall_full     output held until every LLR and hard-decision buffer holds a frame  corner case
-t_reset_queued       reset with jobs queued and a job held on the decoded stream         reset
-t_reset_traffic      reset in mid-frame, the rest of the frame dropped as stray beats    reset
-t_reset_first        every port in the first cycle after reset                           reset
-t_reset_axi          write address, write data, write response and read data each cut    reset
+sq_full              pushes to a full submission queue, retried                          R1
+cq_full              completion queue left full while the output is held                 ordering
+reject               invalid slot and mode 3 between valid jobs                          R1
+commit_busy          commit while the old bank is bound, writes to the busy shadow       banks
+tab_range            out-of-range table writes and the index increment past the end      table
+commit_invalid       each commit validation rule, Nb = 2P - 1 included                   R4
+commit_twice         second commit before the old bank drains                            banks
+zero_llr             all-zero-LLR frames on plain, shortened and punctured codes         corner case
+tied                 LLR magnitudes from a small set, so minima tie inside a part        corner case
+interleave           one frame ends at iteration 1 while its partner runs to the limit   R2, corner
+out_stall            output held stalled for a whole frame, then long random holds       corner case
+out_stall_full       output held until every LLR and hard-decision buffer holds a frame  corner case
+reset_queued         reset with jobs queued and a job held on the decoded stream         reset
+reset_traffic        reset in mid-frame, the rest of the frame dropped as stray beats    reset
+reset_first          every port in the first cycle after reset                           reset
+reset_axi            write address, write data, write response and read data each cut    reset
                      by reset, then accesses in the first cycle after it
-t_reset_llr          LLR beats held through reset and a table load, taken only after     reset
+reset_llr            LLR beats held through reset and a table load, taken only after     reset
                      the first push
-t_reset_out          reset with a job part-way out of the decoded stream                 reset
-t_et_shift           early termination and the LLR shift changed between pushes          R3
-t_small_code         smallest legal code, Nb not divisible by P                          R4
-t_z_codes            Z = 64 and Z = 73 at 80 lanes, column weight 4, Z = 80              R5
-t_shortened          heavy shortening at low SNR, no shortened bit decided 1             R8
-t_limits             limits 0, 1 and 31, ITER_LIMIT changed between pushes               R9
-t_puncture           punctured lanes in every information column                         puncturing
-t_short_long         short and long LLR frames                                           errors
-t_nfix_zero          codes with no listed positions, also shortened and punctured        corner case
-t_slots_high         a code in each of the eight slots, jobs on slots 4 to 7 mixed with  table
+reset_out            reset with a job part-way out of the decoded stream                 reset
+et_shift             early termination and the LLR shift changed between pushes          R3
+small_code           smallest legal code, Nb not divisible by P                          R4
+z_codes              Z = 64 and Z = 73 at 80 lanes, column weight 4, Z = 80              R5
+shortened            heavy shortening at low SNR, no shortened bit decided 1             R8
+limits               limits 0, 1 and 31, ITER_LIMIT changed between pushes               R9
+puncture             punctured lanes in every information column                         puncturing
+short_long           short and long LLR frames                                           errors
+nfix_zero            codes with no listed positions, also shortened and punctured        corner case
+slots_high           a code in each of the eight slots, jobs on slots 4 to 7 mixed with  table
                      slots 0 to 3, slot 5 committed to a new code while jobs are bound
-t_et_limit           frames that the model passes at exactly iteration 8 with early      R3
+et_limit             frames that the model passes at exactly iteration 8 with early      R3
                      termination, at limits 12 and 31 and at the default limit 8, and
                      one that it passes at iteration 7 at limit 12
-t_full_mode          one code in both modes                                              R11, R12
-t_throughput         cycles per frame at 8 fixed iterations, both codes and modes        targets, R6
-t_activity           enables per frame with early termination against 8 iterations       targets
-t_stats              statistics counters against the model's results                     statistics
-t_enc_idle           encoder enables counted while encoding, none while idle             activity
-t_enc_codes          two codewords on every project code that loads on the build and on  encoder
+full_mode            one code in both modes                                              R11, R12
+throughput           cycles per 2,048-bit frame at 8 fixed iterations in split mode,     targets, R16
+                     output always ready, at most 72 on builds of four partitions
+throughput_full      the same in full min-sum mode                                       targets, R6
+throughput_long      cycles per 5,256-bit frame at 8 fixed iterations in split mode,     targets
+                     at most 160 on builds of four partitions, skipped below 73 lanes
+activity             enables per frame with early termination against 8 iterations       targets
+stats                statistics counters against the model's results                     statistics
+enc_idle             encoder enables counted while encoding, none while idle             activity
+enc_codes            two codewords on every project code that loads on the build and on  encoder
                      shortened and punctured versions, random input gaps and stalls
-t_enc_loopback       encoder output through the demodulator into the decoder at 7 dB,    encoder
+enc_loopback         encoder output through the demodulator into the decoder at 7 dB,    encoder
                      both reference codes, split and full min-sum mode
-t_enc_backpressure   random output stalls, output held for several codewords, input gaps corner case
-t_enc_b2b            codewords on two slots without a gap, one slot committed twice      banks
-t_enc_commit         commit with a codeword in flight, writes to its bank until its      banks
+enc_backpressure     random output stalls, output held for several codewords, input gaps corner case
+enc_b2b              codewords on two slots without a gap, one slot committed twice      banks
+enc_commit           commit with a codeword in flight, writes to its bank until its      banks
                      last output beat
-t_enc_r10            generator and dense-row writes to another slot's shadow while the   R10
+enc_r10              generator and dense-row writes to another slot's shadow while the   R10
                      encoder streams, each taken within its bound
-t_enc_length         short, long and single-beat encoder input                           errors
-t_enc_slot           encoder input on slots never loaded, with the interrupt             errors
-t_enc_stray          stray beats while idle and between codewords                        errors
-t_enc_reset          reset in mid-codeword, the rest dropped as stray beats              reset
-t_enc_reset_first    an encoder beat held through reset                                  reset
-t_enc_reset_out      reset with a codeword part-way out of the encoder output            reset
-t_enc_throughput     cycles per codeword with the input always valid and the output      targets
+enc_length           short, long and single-beat encoder input                           errors
+enc_slot             encoder input on slots never loaded, with the interrupt             errors
+enc_stray            stray beats while idle and between codewords                        errors
+enc_reset            reset in mid-codeword, the rest dropped as stray beats              reset
+enc_reset_first      an encoder beat held through reset                                  reset
+enc_reset_out        reset with a codeword part-way out of the encoder output            reset
+enc_throughput       cycles per codeword with the input always valid and the output      targets
                      always ready, both reference codes
-t_stats_sat          counters written near all ones in the flops, in a state traffic     statistics
+stats_sat            counters written near all ones in the flops, in a state traffic     statistics
                      can reach, then frames, fails, rejects, flips and the bin of
                      iteration 3 driven past the top, then the clear control
-t_r13                a frame that never converges at limit 31 ahead of 12                R13
+r13                  a frame that never converges at limit 31 ahead of 12                R13
                      one-iteration frames, three times, output always ready, against
                      the head frame alone and the 12 frames alone
-t_tab_traffic_enc    every word of another code written in random order, back to back,   table, R10
+tab_traffic_enc      every word of another code written in random order, back to back,   table, R10
                      into the shadow of the slot the encoder streams on, then six
                      commits alternating the two codes, with spoiled words written
                      again under an output stall, while idle and while streaming. Each
@@ -325,12 +333,12 @@ t_tab_traffic_enc    every word of another code written in random order, back to
                      the shortest spacing, and the next codeword is offered right after
                      the commit. Every generator and dense-row write made while
                      codewords stream is checked against the code-table write wait
-t_tab_traffic_dec    shifts and parameters of another code written in random order,      table
+tab_traffic_dec      shifts and parameters of another code written in random order,      table
                      back to back, into the shadow of the slot that decodes noiseless
                      and noisy frames, then six commits alternating the two codes, with
                      spoiled shifts or a spoiled parameter written again. Each last
                      word, its commit and the next push go at the shortest spacing
-t_tab_commit_bind    commits of one slot alternating two codes, each behind a spoiled    banks
+tab_commit_bind      commits of one slot alternating two codes, each behind a spoiled    banks
                      generator or shift word written again, two with an encoder start
                      beat and two with a push for each delay. The delay counts from the
                      cycle in which the commit's AW and W are offered and runs from 0
@@ -342,7 +350,7 @@ t_tab_commit_bind    commits of one slot alternating two codes, each behind a sp
                      its response must be reached. The block takes no push before the
                      commit's response has been transferred, so pushes are checked only
                      from the cycle after it
-t_tab_written        both banks of every slot loaded, then a reset. Each of parameter    table
+tab_written          both banks of every slot loaded, then a reset. Each of parameter    table
                      words 0 to 3 left out on its own slot, in both banks, with the
                      other three slots written before any commit. The last list word
                      left out and then written. Indices 4 to 7 and a position past
@@ -354,7 +362,7 @@ t_tab_written        both banks of every slot loaded, then a reset. Each of para
                      ERR_STATUS and all of TAB_STATUS, a refused commit on a slot
                      without a valid bank is followed by a reject job, and every slot
                      that commits decodes a noiseless and a noisy frame
-t_tab_banks          sixteen codes of differing shape and parameters, two in each slot,  banks
+tab_banks            sixteen codes of differing shape and parameters, two in each slot,  banks
                      loaded back to back with the parameter words last, then new
                      parameters in every bank. A code that repeats a case has its
                      information columns rotated, so no two banks share an H. Every
@@ -372,48 +380,48 @@ t_tab_banks          sixteen codes of differing shape and parameters, two in eac
                      parameters goes to the new shadow, which is free, and the later
                      commit of that bank depends on it. TAB_STATUS and ERR_STATUS are
                      read after every burst
-t_edge_sq            32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
+edge_sq              32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
                      cycle after a response. The push after the one that fills the
                      queue, offered right after its response or right after a count
                      read, gets SLVERR, and ERR_STATUS bit 0 and irq are read at once. A
                      reject push and its error bit at the next read
-t_edge_cq            a one-beat job with a completion entry released on a chosen cycle,  ordering
+edge_cq              a one-beat job with a completion entry released on a chosen cycle,  ordering
                      then Q_STATUS, CQ_HEAD0, IRQ_STATUS or CQ_POP three cycles after
                      its last beat.
                      Pops from two cycles before to two after a post with one entry and
                      with 31 entries queued. With 32 entries the next job stays off the
                      stream until a pop
-t_edge_err           encoder and LLR stray beats from four cycles before to four after   errors
+edge_err             encoder and LLR stray beats from four cycles before to four after   errors
                      an ERR_STATUS clear is accepted, the bit read once the event has
                      landed. A beat from the clear's response on must survive, and for
                      each source the bit switches from cleared to kept at one offset.
                      irq is compared with every read
-t_edge_bank          a job on the shadow bank released on a chosen cycle, with a         banks
+edge_bank            a job on the shadow bank released on a chosen cycle, with a         banks
                      TAB_STATUS read one, two and three cycles after its last beat, a
                      TAB_DATA write to that bank one cycle before it, in its cycle and
                      one and two cycles after it, or a second commit
                      answered from two cycles before to three after it, then the busy
                      bit and a write of the other bank
-t_edge_stats         statistics read right after a job's completion entry is seen,       statistics
+edge_stats           statistics read right after a job's completion entry is seen,       statistics
                      register reads back to back and with gaps, ITER_LIMIT written and
                      read in the same cycle and one cycle apart, a statistics clear with
                      a read in the same cycle and the next
-t_spec_regs          writes with every strobe pattern, accesses to unaligned addresses,  registers
+spec_regs            writes with every strobe pattern, accesses to unaligned addresses,  registers
                      ITER_LIMIT written with high bits set, CTRL with bit 0 clear,
                      CQ_POP with data
-t_spec_irq           each ERR_STATUS bit raised by its own event and enabled alone, then errors
+spec_irq             each ERR_STATUS bit raised by its own event and enabled alone, then errors
                      cleared one at a time in random order with irq and IRQ_STATUS read
                      after each clear, and the completion bit against ERR_STATUS writes
-t_spec_reset         reset after traffic with entries queued and errors, enables, limit  reset
+spec_reset           reset after traffic with entries queued and errors, enables, limit  reset
                      and TAB_ADDR set, irq at the assertion, every register after it,
                      pushes on slots loaded before it, a first TAB_DATA write without
                      TAB_ADDR
-t_spec_llr           LLR frames and a stray beat offered before their push, frames with  corner case
+spec_llr             LLR frames and a stray beat offered before their push, frames with  corner case
                      TUSER high on every beat, descriptors with bits 15:12 set
-t_spec_tab_bits      parameter and shift words with their unused bits set and random     table
+spec_tab_bits        parameter and shift words with their unused bits set and random     table
                      words at indices 4 to 7, then jobs and encoder codewords on them,
                      and shift writes of L, 127 and L - 1
-t_spec_axi_order     40 writes back to back with the write response held 0 to 7 cycles   registers
+spec_axi_order       40 writes back to back with the write response held 0 to 7 cycles   registers
                      and W up to 3 cycles after AW
 ==================== =================================================================== =============
 
@@ -423,31 +431,42 @@ shipped build and on p2.
 =============================================== ==================== =====================================================
 Corner case                                     Test                 Asserted beyond the model match
 =============================================== ==================== =====================================================
-all-zero-LLR frame                              t_zero_llr           pass, zero data and no flips, one iteration with
+all-zero-LLR frame                              zero_llr             pass, zero data and no flips, one iteration with
                                                                      early termination
-tied minima inside one partition                t_tied               every frame has row parts whose smallest input
+tied minima inside one partition                tied                 every frame has row parts whose smallest input
                                                                      magnitude is held by two or more edges
-back-to-back jobs on different codes across a   t_b2b                the shadow reads busy after the commit, and slot 0
+back-to-back jobs on different codes across a   b2b                  the shadow reads busy after the commit, and slot 0
 commit                                                               decodes at least three jobs of each code
-one interleaved frame ending at iteration 1     t_interleave         20 and 1 iterations, and the short frame's decode
+one interleaved frame ending at iteration 1     interleave           20 and 1 iterations, and the short frame's decode
 while its partner runs to the limit                                  result comes first
-output held stalled for a whole frame           t_out_stall,         TREADY low for 1,000 cycles with TVALID high while
-                                                t_out_stall_full     frames decode behind it, and with every buffer in
+output held stalled for a whole frame           out_stall,           TREADY low for 1,000 cycles with TVALID high while
+                                                out_stall_full       frames decode behind it, and with every buffer in
                                                                      use the LLR stream stops after exactly 7 frames
-reset asserted with jobs queued                 t_reset_queued       at least two descriptors queued and a job held on
+reset asserted with jobs queued                 reset_queued         at least two descriptors queued and a job held on
                                                                      the stream at reset, nothing out after it
 =============================================== ==================== =====================================================
 
 Builds and seeds
 ----------------
 
-CI runs every test on the shipped build with seed 1. The datapath tests
-(t_random, t_tied, t_interleave, t_full_mode, t_zero_llr, t_shortened,
-t_puncture, t_et_shift, t_limits, t_small_code, t_z_codes, t_b2b, t_out_stall,
-t_out_stall_full and t_reset_queued) also run on p2 with seed 2, and each of them
-on one of z64, m4 and m6 with seed 3, together with t_regs and t_clean on every
-test build. ``make test-matrix``, outside CI, runs every test on every build with
-seeds 1 to 3. A test in the known-failing list of the testbench makefile runs and
+The datapath tests are random, tied, interleave, full_mode, zero_llr, shortened,
+puncture, et_shift, limits, small_code, z_codes, b2b, out_stall, out_stall_full
+and reset_queued. CI runs the tests below. ``make test-matrix``, outside CI,
+runs every test on every build with seeds 1 to 3.
+
+===== ==== ==========================================================================
+Build Seed Tests in CI
+===== ==== ==========================================================================
+ship  1    every test
+p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
+           tab_written and tab_banks
+z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
+           and enc_length
+m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes
+m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued and enc_codes
+===== ==== ==========================================================================
+
+A test in the known-failing list of the testbench makefile runs and
 is reported with the verdict KNOWN-FAIL in place of FAIL, so it does not fail CI,
 and the coverage runs leave it out. It stays in the list, with its reason, until
 it passes.
@@ -1079,10 +1098,11 @@ by about 20 %. The speed is a measurement with no target of its own, because
 the CI time limits it served are met. The remaining time is in the datapath
 evaluation itself.
 
-Lint and the five testbench builds run in one job pool (``make
-lint-tb-build``), sized to the cores and to the available memory at 3 GB per
-job, the peak of one testbench build compiling with two jobs at ``-O2``. ``make
-lint`` alone counts 1.5 GB per job, the peak of one Verilator conversion.
+Lint, the five testbench builds and the coverage build run in one job pool
+(``make lint-tb-build``), sized to the cores and to the available memory at
+3 GB per job, the peak of one testbench build compiling with two jobs at
+``-O2``. ``make lint`` alone counts 1.5 GB per job, the peak of one Verilator
+conversion.
 ``.ci/run`` prints a ``TIME`` line with the wall time of each stage and of the
 whole run.
 
