@@ -51,7 +51,7 @@ s_llr_i        in     struct                LLR stream: TVALID, TDATA (512), TUS
 s_llr_ready_o  out    1                     LLR stream TREADY
 m_out_o        out    struct                decoded stream: TVALID, TDATA (128), TUSER (48), TLAST
 m_out_ready_i  in     1                     decoded stream TREADY
-s_enc_i        in     struct                encoder input: TVALID, TDATA (128), TUSER (3), TLAST
+s_enc_i        in     struct                encoder input: TVALID, TDATA (128), TUSER (4), TLAST
 s_enc_ready_o  out    1                     encoder input TREADY
 m_enc_o        out    struct                encoder output: TVALID, TDATA (128), TUSER (1), TLAST
 m_enc_ready_i  in     1                     encoder output TREADY
@@ -253,9 +253,11 @@ Offset  Name                Access Description
 
 ``ITER_LIMIT`` accepts 1 to 31 in bits 4:0, and higher bits are ignored. A
 write whose bits 4:0 are 0 is refused with SLVERR, sets ERR_STATUS bit 9 and
-leaves the register unchanged. The interrupt is
-``irq_o = |(IRQ_STATUS & IRQ_EN)``, a level that falls when its sources are
-cleared. Statistics counters are 32 bits wide and saturate at their maximum.
+leaves the register unchanged. The interrupt is a level. In every cycle
+``irq_o`` equals ``|(IRQ_STATUS & IRQ_EN)`` of the cycle before, so it agrees
+with an IRQ_STATUS read in the cycle after that read's AR transfer, and it
+falls when its sources are cleared. Statistics counters are 32 bits wide and
+saturate at their maximum.
 
 The port takes one write at a time. The AW and W transfers of a write are
 accepted no earlier than the cycle after the write response of the previous
