@@ -131,12 +131,14 @@ Reset and written flags
 
 Only control state takes the asynchronous reset: the request valid bit, the
 ready, error and hold flops, the commit check flag, the active banks, the bank
-valid bits, the written flags, the reference counts, the parameter write enables
-and the RAM strobes. The parameter banks (2,128 flops in the shipped build), the
-request register, the commit check's registers and bank select, the RAM write
-and read registers and the port registers have no reset. Each of them is read
-only while a control bit with a reset marks it as loaded, except the port
-registers, which are loaded in every cycle, during reset as well.
+valid bits, the written flags, the reference counts, the parameter write
+enables, the RAM write strobes and the two-stage read strobes that load the
+generator and dense-row port registers. The parameter banks (2,128 flops in the
+shipped build), the request register, the commit check's registers and bank
+select, the RAM write registers and the port registers have no reset. Each of
+them is read only while a control bit with a reset marks it as loaded, except
+the ``valid_o``, ``active_o`` and ``busy_o`` registers, which are loaded in
+every cycle, during reset as well.
 
 The parameters are guarded by one written flag per parameter word that a commit
 can use (indices 0 to 3 and 8 to 15) and bank, 192 flags in all. Reset clears
