@@ -452,7 +452,11 @@ Builds and seeds
 The datapath tests are random, tied, interleave, full_mode, zero_llr, shortened,
 puncture, et_shift, limits, small_code, z_codes, b2b, out_stall, out_stall_full
 and reset_queued. CI runs the tests below. ``make test-matrix``, outside CI,
-runs every test on every build with seeds 1 to 3.
+runs every test on every build with seeds 1 to 3. A test whose check cannot
+run on a build ends with the verdict SKIP and its reason (throughput_long on a
+build of fewer than 73 lanes), which the matrix counts apart from passes and
+which fails CI. The throughput tests check their limits only at 4 partitions
+and report the measured figure on the other builds.
 
 ===== ==== ==========================================================================
 Build Seed Tests in CI

@@ -33,12 +33,21 @@ package dj_tb_pkg;
   endfunction
 
   function automatic void tb_pass();
+    if (test_over) return;
     test_over = 1;
     if (dj_model_close() != 0) begin
       $display("TEST %s FAIL model process did not exit cleanly", test_name);
       $fatal(1, "test failed");
     end
     $display("TEST %s PASS", test_name);
+    $finish;
+  endfunction
+
+  // a test whose check does not apply to this build ends as skipped, never as passed
+  function automatic void tb_skip(string reason);
+    test_over = 1;
+    void'(dj_model_close());
+    $display("TEST %s SKIP %s", test_name, reason);
     $finish;
   endfunction
 

@@ -1590,7 +1590,8 @@ class dj_tests;
     real rate;
     env.load_code(0, env.case_short);
     measure_rate(0, full ? 2 : 1, 40, rate);
-    $display("METRIC cycles_per_frame_2048_%s %.2f limit 72", full ? "full" : "split", rate);
+    $display("METRIC cycles_per_frame_2048_%s %.2f %s", full ? "full" : "split", rate,
+             parts() == 4 ? "limit 72" : $sformatf("no target at %0d partitions", parts()));
     // the targets are stated for 4 partitions, where a pass of this code is 8 cycles
     if (parts() == 4 && rate > 72.0) tb_fail($sformatf("%.2f cycles per 2,048-bit frame, target 72", rate));
     env.check_idle();
@@ -1599,12 +1600,13 @@ class dj_tests;
   task automatic t_throughput_long();
     real rate;
     if (!long_code_fits()) begin
-      $display("METRIC cycles_per_frame_5256 not applicable on %0d lanes", env.cfg.lanes);
+      tb_skip($sformatf("the 5,256-bit code needs 73 lanes, the build has %0d", env.cfg.lanes));
       return;
     end
     env.load_code(1, env.case_long);
     measure_rate(1, 1, 24, rate);
-    $display("METRIC cycles_per_frame_5256_split %.2f limit 160", rate);
+    $display("METRIC cycles_per_frame_5256_split %.2f %s", rate,
+             parts() == 4 ? "limit 160" : $sformatf("no target at %0d partitions", parts()));
     if (parts() == 4 && rate > 160.0) tb_fail($sformatf("%.2f cycles per 5,256-bit frame, target 160", rate));
     env.check_idle();
   endtask

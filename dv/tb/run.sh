@@ -23,10 +23,14 @@ timeout 900 "$binary" +TEST="$test" +SEED="$seed" +PYTHON="${PYTHON:-python3}" \
 status=$?
 seconds=$(( $(date +%s) - start ))
 
-line=$(grep -m1 -E "^TEST $test (PASS|FAIL)" "$log")
+line=$(grep -m1 -E "^TEST $test (PASS|FAIL|SKIP)" "$log")
 grep -E '^METRIC' "$log" | sed "s|^|$build |"
 if [ "$status" -eq 0 ] && [ "$line" = "TEST $test PASS" ]; then
   echo "TEST $build/$test PASS (seed $seed, ${seconds}s)"
+  exit 0
+fi
+if [ "$status" -eq 0 ] && [ "${line#TEST $test SKIP}" != "$line" ]; then
+  echo "TEST $build/$test SKIP${line#TEST $test SKIP} (seed $seed)"
   exit 0
 fi
 if [ -z "$line" ]; then

@@ -98,14 +98,15 @@ define tb_run_list
 	  | awk -v known=" $(TB_KNOWN_FAILING) " '$$1 == "TEST" && $$3 == "FAIL" { \
 	      split($$2, run, "/"); if (index(known, " " run[2] " ")) $$3 = "KNOWN-FAIL" } { print; fflush() }' \
 	  | tee $(2)
-	@pass=0; fail=0; waived=0; \
+	@pass=0; fail=0; waived=0; skipped=0; \
 	while read -r word name verdict rest; do \
 	  [ "$$word" = TEST ] || continue; \
 	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); \
 	  elif [ "$$verdict" = KNOWN-FAIL ]; then waived=$$((waived + 1)); \
+	  elif [ "$$verdict" = SKIP ]; then skipped=$$((skipped + 1)); \
 	  else fail=$$((fail + 1)); fi; \
 	done < $(2); \
-	echo "$$pass passed, $$fail failed ($$waived known failing)"; \
+	echo "$$pass passed, $$fail failed ($$waived known failing, $$skipped skipped as not applying to the build)"; \
 	[ $$fail -eq 0 ]
 endef
 

@@ -249,7 +249,7 @@ the unit's row.
 | dj_mexch | 8 lanes | 82a7e95 | finished in 82 min: 11,509 cells, routed, no router violation, PASS | +0.2328 ns | +0.0870 ns | +5.6849 ns, +0.3459 ns | 1.044 ns, 0.475 ns |
 | dj_part | 4 lanes | 82a7e95 | finished in 154 min: 17,787 cells, routed, no router violation, PASS | +0.3553 ns | +0.0224 ns | +0.2652 ns, +0.4975 ns | 1.263 ns, 0.613 ns |
 | dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
-| dj_out | shipped | 82a7e95, RTL before the local reset stage | finished in 139 min: 10,472 cells, 12 macros, routed, no router violation, FAIL | +0.1774 ns | -0.0276 ns from the output beat register to `m_out_o[134]` | -0.1546 ns at the reset of `fix_q[2]`, +0.7347 ns | 2.065 ns, 0.959 ns |
+| dj_out | shipped | 8a4ef85, with the local reset stage | finished in 76 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | +0.5586 ns | -0.0083 ns from the output beat register to `m_out_o[56]` (9 endpoints, all `m_out_o`) | +1.1982 ns, +0.2077 ns | 1.667 ns, 0.811 ns |
 | dj_enc | 8 lanes | 82a7e95 | stopped after 181 min in the third iteration of detailed routing (27,782 violations) | +0.021 ns after the repair that follows global routing | -0.011 ns after that repair | | |
 | dj_codetab | shipped | 8e0fa40 with the final report of 82a7e95 | stopped after 130 min in the first iteration of detailed routing (37,599 violations at 80 %) | -0.451 ns at a parameter register after the repair that follows global routing | -0.106 ns after that repair | | |
 | dj_llrin | 16 lanes | fb63daa | stopped after 96 min in the second iteration of detailed routing (28,411 violations at 50 %) | -0.934 ns after the repair that follows global routing | +0.173 ns after that repair | | |
