@@ -74,33 +74,11 @@ for module in "${wrappers[@]}"; do
   wrapper_files+=("rtl/$module.sv")
 done
 
-# every macro the RAM wrappers can place, with the behavioural cores behind them
-sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-sram_models=(
-  RM_IHPSG13_2P_64x32_c2
-  RM_IHPSG13_2P_256x32_c2_bm_bist
-  RM_IHPSG13_2P_512x32_c2_bm_bist
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
-  RM_IHPSG13_2P_core_behavioral_ideal
-  RM_IHPSG13_2P_core_behavioral_bm_bist_ideal
-  RM_IHPSG13_1P_64x64_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist
-  RM_IHPSG13_1P_512x64_c2_bm_bist
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
-  RM_IHPSG13_1P_core_behavioral_bm_bist
-)
-sram_files=()
-sram_missing=()
-for model in "${sram_models[@]}"; do
-  if [ -f "$sram/$model.v" ]; then
-    sram_files+=("$sram/$model.v")
-  else
-    sram_missing+=("$model.v")
-  fi
-done
+source dv/unit/ram/sram_models.sh
+find_sram_models
 
 need_sram() {
-  [ "${#sram_missing[@]}" -eq 0 ] || fail "kit SRAM models missing in $sram: ${sram_missing[*]}"
+  [ "${#sram_missing[@]}" -eq 0 ] || fail "kit SRAM models missing in $sram_dir: ${sram_missing[*]}"
 }
 
 synth() {
@@ -316,9 +294,9 @@ esac
 status=0
 if [[ " ${steps[*]} " == *" build "* || " ${steps[*]} " == *" reset "* ]]; then
   if [ "${#sram_missing[@]}" -eq 0 ]; then
-    echo "CHECK gate-sram-models PASS (${#sram_files[@]} files in $sram)"
+    echo "CHECK gate-sram-models PASS (${#sram_files[@]} files in $sram_dir)"
   else
-    echo "CHECK gate-sram-models FAIL (missing in $sram: ${sram_missing[*]})"
+    echo "CHECK gate-sram-models FAIL (missing in $sram_dir: ${sram_missing[*]})"
     status=1
   fi
 fi

@@ -14,35 +14,14 @@ slang --disable-instance-caching --top dj_build_top -DDJ_BUILD_CFG=DJ_CFG_SHIP \
 slang_pid=$!
 
 # kit models, linked from the installed PDK
-kit=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-models=(
-  RM_IHPSG13_2P_64x32_c2
-  RM_IHPSG13_2P_256x32_c2_bm_bist
-  RM_IHPSG13_2P_512x32_c2_bm_bist
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
-  RM_IHPSG13_2P_core_behavioral_ideal
-  RM_IHPSG13_2P_core_behavioral_bm_bist_ideal
-  RM_IHPSG13_1P_64x64_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist
-  RM_IHPSG13_1P_512x64_c2_bm_bist
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
-  RM_IHPSG13_1P_core_behavioral_bm_bist
-)
-kit_files=()
-missing=()
-for model in "${models[@]}"; do
-  if [ -f "$kit/$model.v" ]; then
-    kit_files+=("$kit/$model.v")
-  else
-    missing+=("$model.v")
-  fi
-done
+source dv/unit/ram/sram_models.sh
+find_sram_models
 kit_ok=1
 if [ -z "${PDK_ROOT:-}" ]; then
   echo "CHECK ram-kit FAIL (PDK_ROOT is not set)"
   kit_ok=0
-elif [ "${#missing[@]}" -gt 0 ]; then
-  echo "CHECK ram-kit FAIL (missing in $kit: ${missing[*]})"
+elif [ "${#sram_missing[@]}" -gt 0 ]; then
+  echo "CHECK ram-kit FAIL (missing in $sram_dir: ${sram_missing[*]})"
   kit_ok=0
 fi
 
@@ -50,7 +29,7 @@ fi
 # delayed nets of timing checks that Verilator leaves undriven.
 sources=(
   dv/unit/ram/dj_ram_macros.vlt
-  "${kit_files[@]}"
+  "${sram_files[@]}"
   rtl/dj_ram_1r1w.sv
   rtl/dj_ram_1rw.sv
   dv/unit/ram/dj_ram_1r1w_check.sv
