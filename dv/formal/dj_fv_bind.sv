@@ -179,4 +179,8 @@ bind dj_ldpc dj_fv_bind_top #(
     .tab_valid    (tab_valid),
     .tab_active   (tab_active)
 );
+
+`include "dv/formal/dj_fv_tabwait_ports.svh"
+
+bind dj_ldpc `DJ_FV_TABWAIT(rst_n);
 `endif
