@@ -205,6 +205,15 @@ build_tb() {
   [ "$large" -eq 0 ] || [ -n "$placed" ] || fail "$large RAMs over 4,096 bits and no macro model"
 }
 
+# one top-level test on the testbench in a folder, with its log and port trace there
+run_test() {
+  local dir=$1 name=$2
+  rm -f "$dir/$name-$seed.trace"
+  timeout "${GATE_TIMEOUT:-3600}" "$dir/dj_tb" +TEST="$name" +SEED="$seed" \
+    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$dir/$name-$seed.job" +PORT_TRACE="$dir/$name-$seed.trace" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$dir/$name-$seed.log" 2>&1
+}
+
 # one top-level test on the netlist
 test_netlist() {
   local name=$1
@@ -212,10 +221,7 @@ test_netlist() {
   [ -x "$tb/dj_tb" ] || fail "no netlist testbench, run the build step first"
   local log=$tb/$name-$seed.log
   echo "gate: test $name seed $seed, log in $log"
-  rm -f "$tb/$name-$seed.trace"
-  timeout "${GATE_TIMEOUT:-3600}" "$tb/dj_tb" +TEST="$name" +SEED="$seed" \
-    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$tb/$name-$seed.job" +PORT_TRACE="$tb/$name-$seed.trace" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  run_test "$tb" "$name"
   local status=$?
   grep -E '^(STATS|CHECKS|ENC|TEST)' "$log"
   [ "$status" -eq 0 ] && grep -q "^TEST $name PASS" "$log" || fail "test $name, exit $status"
@@ -229,11 +235,8 @@ trace_check() {
   [ -x "$rtl/dj_tb" ] || fail "no RTL testbench, run the rtl step first"
   [ -s "$netlist_trace" ] || fail "no netlist trace of test $name, run the test step first"
   local log=$rtl/$name-$seed.log
-  rm -f "$rtl/$name-$seed.trace"
   echo "gate: test $name seed $seed on the RTL, log in $log"
-  timeout "${GATE_TIMEOUT:-3600}" "$rtl/dj_tb" +TEST="$name" +SEED="$seed" \
-    +PYTHON="${PYTHON:-python3}" +FAIL_DUMP="$rtl/$name-$seed.job" +PORT_TRACE="$rtl/$name-$seed.trace" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  run_test "$rtl" "$name"
   local status=$?
   grep -E '^(STATS|TEST)' "$log"
   [ "$status" -eq 0 ] && grep -q "^TEST $name PASS" "$log" || fail "RTL test $name, exit $status"
