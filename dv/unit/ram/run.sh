@@ -32,6 +32,7 @@ sources=(
   "${sram_files[@]}"
   rtl/dj_ram_1r1w.sv
   rtl/dj_ram_1rw.sv
+  dv/unit/dj_unit_verdict.sv
   dv/unit/ram/dj_ram_1r1w_check.sv
   dv/unit/ram/dj_ram_1rw_check.sv
   dv/unit/ram/tb_dj_ram.sv

@@ -7,8 +7,6 @@ module tb_dj_ram;
   logic                           rst_n;
   logic        [COMBINATIONS-1:0] done;
   int unsigned                    errors     [COMBINATIONS];
-  int unsigned                    cycles;
-  int unsigned                    total;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -112,30 +110,15 @@ module tb_dj_ram;
       .errors_o(errors[6])
   );
 
-  // watchdog
-  initial begin
-    cycles = 0;
-    while (cycles < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycles++;
-    end
-    $display("TEST ram FAIL (watchdog after %0d cycles, done %b)", cycles, done);
-    $fatal(1);
-  end
-
-  initial begin
-    wait (&done);
-    total = 0;
-    for (int unsigned index = 0; index < COMBINATIONS; index++) begin
-      total += errors[index];
-    end
-    if (total == 0) begin
-      $display("TEST ram PASS (%0d combinations, %0d cycles)", COMBINATIONS, cycles);
-      $finish;
-    end else begin
-      $display("TEST ram FAIL (%0d errors)", total);
-      $fatal(1);
-    end
-  end
+  dj_unit_verdict #(
+      .NAME           ("ram"),
+      .ITEMS          ("combinations"),
+      .COUNT          (COMBINATIONS),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_verdict (
+      .clk_i   (clk),
+      .done_i  (done),
+      .errors_i(errors)
+  );
 
 endmodule

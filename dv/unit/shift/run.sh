@@ -10,6 +10,7 @@ sources=(
   rtl/dj_pkg.sv
   rtl/dj_clkgate.sv
   rtl/dj_shift.sv
+  dv/unit/dj_unit_verdict.sv
   dv/unit/shift/dj_shift_check.sv
   dv/unit/shift/tb_dj_shift.sv
 )

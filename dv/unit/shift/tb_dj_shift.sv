@@ -7,8 +7,6 @@ module tb_dj_shift;
   logic                    clk;
   logic        [CASES-1:0] done;
   int unsigned             errors [CASES];
-  int unsigned             cycles;
-  int unsigned             total;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -53,30 +51,15 @@ module tb_dj_shift;
       .errors_o(errors[3])
   );
 
-  // watchdog
-  initial begin
-    cycles = 0;
-    while (cycles < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycles++;
-    end
-    $display("TEST shift FAIL (watchdog after %0d cycles, done %b)", cycles, done);
-    $fatal(1);
-  end
-
-  initial begin
-    wait (&done);
-    total = 0;
-    for (int unsigned index = 0; index < CASES; index++) begin
-      total += errors[index];
-    end
-    if (total == 0) begin
-      $display("TEST shift PASS (%0d cases, %0d cycles)", CASES, cycles);
-      $finish;
-    end else begin
-      $display("TEST shift FAIL (%0d errors)", total);
-      $fatal(1);
-    end
-  end
+  dj_unit_verdict #(
+      .NAME           ("shift"),
+      .ITEMS          ("cases"),
+      .COUNT          (CASES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_verdict (
+      .clk_i   (clk),
+      .done_i  (done),
+      .errors_i(errors)
+  );
 
 endmodule
