@@ -27,17 +27,14 @@ for file in "$stdcell" "$stdcell_fast" "${lefs[@]}"; do
   [ -f "$file" ] || fail "missing $file"
 done
 
-# the macros the RAM wrappers can instantiate
-macros=(
-  RM_IHPSG13_2P_64x32_c2
-  RM_IHPSG13_2P_256x32_c2_bm_bist
-  RM_IHPSG13_2P_512x32_c2_bm_bist
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
-  RM_IHPSG13_1P_64x64_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist
-  RM_IHPSG13_1P_512x64_c2_bm_bist
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
-)
+# The macros the RAM wrappers can instantiate come from the kit model list of the RAM test. Its
+# behavioural cores are simulation models behind the macros and have no liberty or LEF, so they
+# are left out.
+source dv/unit/ram/sram_models.sh
+macros=()
+for model in "${sram_models[@]}"; do
+  [[ $model == *_core_behavioral* ]] || macros+=("$model")
+done
 macro_libs=()
 macro_libs_fast=()
 for macro in "${macros[@]}"; do
