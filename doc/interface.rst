@@ -27,10 +27,16 @@ p2         80    2          5            test build
 z64        64    4          5            test build
 m4         80    4          4            test build
 m6         80    4          6            test build
+gate       32    2          5            gate-level checks
 ========== ===== ========== ============ ====================================
 
 Every build has 8 code slots, a submission queue of 32 descriptors, a completion
 queue of 32 entries, 3 LLR frame buffers and 4 hard-decision buffers.
+
+The gate build takes codes of at most 8 block columns and 3 block rows. In that
+build these limits replace 72 and 6 in commit validation and in the ranges of
+the shift and dense-row regions, and a generator row is a single word
+(``w = 0``).
 
 In the text below, ``L`` is the lane count, ``P`` the partition count and ``W``
 the message width of the build.
