@@ -20,6 +20,7 @@ dj_codetab   code slots, two banks each, parameters in flops, shift, generator a
 dj_llrin     LLR intake, requantization, gearbox into block-column words, LLR frame buffers
 dj_sched     admission, pass issue for two slots, iteration count, termination, results
 dj_part      one partition: α generation, forward rotate, VNU lanes, reverse rotate, CNU
+dj_agen      α of every edge in row order from the row state and ``k`` (stage R)
 dj_shift     circulant rotate of one block-column word, one pipeline stage
 dj_vnu       the variable-node lanes of one partition (two stages)
 dj_cnu       row accumulators, row state of both slots, edge-sign memory
@@ -33,6 +34,10 @@ dj_enc_in    encoder input stream, bank binding, length check, gearbox into info
 dj_enc_core  staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
 dj_enc_out   information-column RAM, transmitted-order walk, gearbox, encoder output stream
 ============ ================================================================================
+
+The FIFO ``dj_fifo``, the RAM wrappers ``dj_ram_1r1w`` and ``dj_ram_1rw``, the
+clock gate ``dj_clkgate`` and the reset synchronizer ``dj_rst_sync`` are used
+inside several of these units.
 
 Shared types are in ``dj_pkg``: the descriptor ``dj_desc_t``, the job context
 ``dj_job_t``, the loaded frame ``dj_frame_t``, the admission record
@@ -665,8 +670,8 @@ field of the build at its shipped value. At 10, 16 and 24 lanes the partition,
 the encoder and dj_mexch were still in detailed routing after 100 minutes, and
 so was dj_llrin at the shipped size. dj_llrin at 20 lanes stops the global
 router of the installed OpenROAD with a heap underflow during the incremental
-routing of the repair step, a known fault of that router, and at 16 lanes the
-macro placer finds no arrangement of its macros.
+routing of the repair step, a known fault of that router. dj_llrin is run at
+16 lanes, the fewest at which its LLR RAMs are still SRAM macros (three per RAM).
 
 =========== ===== ================= ==========================================
 Unit        Lanes Synthesized       Shipped size (whole-block synthesis)
@@ -674,8 +679,7 @@ Unit        Lanes Synthesized       Shipped size (whole-block synthesis)
 dj_part     4     17,339 cells      303,042 cells, 15 SRAM macros
 dj_enc      8     32,074 cells      127,415 cells, 3 SRAM macros
 dj_mexch    8     12,366 cells      94,547 cells
-dj_llrin    24    33,097 cells,     30,775 cells, 52 SRAM macros
-                  16 SRAM macros
+dj_llrin    16    12 SRAM macros    30,775 cells, 52 SRAM macros
 =========== ===== ================= ==========================================
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
@@ -683,7 +687,8 @@ buffer of the netlist before placement, so that repair buffers only the nets
 that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
 floorplan is exercised by dj_codetab (28 macros) and dj_out (12 macros) at the
-shipped size and by dj_llrin with 16.
+shipped size and by dj_llrin at 16 lanes (12 macros). The cell count of the
+16-lane dj_llrin has not been recorded.
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
@@ -730,7 +735,15 @@ placed in two columns along the side edges, each a stack of three pairs set
 back to back, so that every pin edge faces a band of cells. The bands between
 the pairs are about 350 µm high, and the outer bands reach the die edge. A
 macro blocks Metal3, so no pin is placed on a side edge in front of a pair,
-and the side pins reach the logic through the bands.
+and the side pins reach the logic through the bands. The macro placer finds no
+arrangement for the 12 macros of the 16-lane dj_llrin either, so they are
+placed in the same two columns, RAMs 0 and 1 on the left and RAMs 2 and 3 on
+the right, with the side pins kept off the spans in front of the pairs.
+
+The clock tree of dj_codetab pairs macros within 300 µm and balances the levels
+of its register and macro trees. Its register tree otherwise came out seven
+levels deep beside a shallower macro tree, with 1.7 ns of skew at the slow
+corner, and the early port flops missed hold at the outputs.
 
 Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
 enter one capture register per queue, which takes the hold padding of the
