@@ -244,9 +244,9 @@ Tests
 -----
 
 The decoded stream is always ready unless a test holds it. The tests random,
-b2b, reject, reset_out, et_shift, nfix_zero, slots_high, et_limit, stats_sat,
-spec_llr, spec_tab_bits, tab_traffic_dec and tab_banks apply random
-backpressure to it for part or all of their traffic.
+b2b, reject, out_stall_full, reset_out, et_shift, nfix_zero, slots_high,
+et_limit, stats_sat, spec_llr, spec_tab_bits, tab_traffic_dec and tab_banks
+apply random backpressure to it for part or all of their traffic.
 
 ==================== =================================================================== =============
 Test                 Stimulus                                                            Covers
@@ -773,6 +773,21 @@ mode, and a noiseless punctured frame can fail in split mode at 2 or 4
 partitions. The builder checks erasure recovery of punctured frames in full mode
 only.
 
+Rotate network
+--------------
+
+``make test-shift`` (``dv/unit/shift/run.sh``) checks ``dj_shift`` on its own
+against a reference rotate in the testbench, at 80 and 64 lanes with lanes of 5
+and 6 bits, four instances in one Verilator model. Each instance rotates every
+circulant size from 2 to its lane count by every shift, then every size with
+all input lanes set, and then 2,000 random operands back to back. Every result
+must equal the reference, with the lanes at or above ``Z`` clear. Idle cycles
+with the enable low and random inputs are mixed in, and the output must hold
+its value through them. A watchdog of 100,000 cycles and a verdict module,
+shared with the RAM wrapper test, print ``TEST shift PASS`` or ``FAIL``, and a
+build failure or a run without that line fails the target. A mutation row may
+name this testbench as its test (``shift``).
+
 RAM wrappers
 ------------
 
@@ -821,7 +836,7 @@ shapes) or 1,000 row changes (two-row tiling). Each shape prints
 ``CHECK ram-<words>x<bits>-<wrapper>[-mask] PASS|FAIL``, and the wrappers'
 assertions run with the macro branch as well.
 
-All seven shapes pass with seeds 1 to 3 (``dv/unit/ram/run.sh BUILD SEED``). A
+All seven shapes pass with seeds 1 to 3 (``dv/unit/ram/run.sh BUILD_DIR SEED``). A
 bit mask inverted on the masked two-port macros, planted in a copy of the tree,
 failed the three shapes that use those macros (288 x 168, 213 x 80 and 72 x 80),
 and the capture flops of one macro row loaded from the other failed 1280 x 432. The target took 112 s of wall time
