@@ -745,10 +745,10 @@ of its register and macro trees. Its register tree otherwise came out seven
 levels deep beside a shallower macro tree, with 1.7 ns of skew at the slow
 corner, and the early port flops missed hold at the outputs.
 
-Hold is repaired with a margin of 0.2 ns, and 0.1 ns in dj_jobq. Its pushes
-enter one capture register per queue, which takes the hold padding of the
-inputs. The library has no flop with a load enable, so every queue entry keeps
-its value through a multiplexer from its own output, and that loop has about
+Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
+dj_out. The pushes of dj_jobq enter one capture register per queue, which
+takes the hold padding of the inputs. The library has no flop with a load
+enable, so every queue entry keeps its value through a multiplexer from its own output, and that loop has about
 0.16 ns of hold slack at the fast corner. These loops put 2,572 endpoints
 within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
 Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow at its
@@ -759,7 +759,10 @@ macros need 0.40 ns of hold at the fast corner. While inputs were counted from
 an ideal clock, that data arrived about 1.2 ns before the macro clock pins, so
 repair ran into its buffer limit. Counted from the unit's insertion delay the
 macro clock pins lie within the unit's skew of the figure, and hold repair
-after clock tree synthesis finishes without reaching the limit.
+after clock tree synthesis finishes without reaching the limit. dj_out is
+repaired to 0.4 ns of hold, because the clock tree as estimated after global
+routing reached its output beat register 0.45 ns later than the routed tree
+did, and the ``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist, timed against the unit's own routed clock
