@@ -163,8 +163,9 @@ Index Bits      Field
 8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
 ===== ========= =====================================================================
 
-Indices 4 to 7 are reserved: a write there is accepted and ignored. Unused bits
-are ignored. Parameters are undefined after reset. Each parameter word of each
+Indices 4 to 7 are reserved for later features. This release accepts and
+ignores a write there, and software must leave them unwritten or write zero.
+Unused bits are ignored. Parameters are undefined after reset. Each parameter word of each
 bank is marked written by the first accepted ``TAB_DATA`` write to it after
 reset, and only reset clears the mark, so a bank that was never written fails
 validation.
@@ -285,7 +286,7 @@ Bits   Field   Meaning
 9:8    mode    0 default mode of the slot, 1 split, 2 full min-sum, 3 reserved
 10     et      early termination enable
 11     cpl     post a completion entry
-15:12          reserved, ignored
+15:12          reserved, must be zero, ignored by this release
 31:16  tag     returned with the result
 ====== ======= =========================================================================
 

@@ -16,7 +16,8 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
            dj_jobq  dj_codetab -------------- dj_enc <--> encoder streams
               |     |  shifts, parameters     (dj_enc_in, dj_enc_core, dj_enc_out)
   LLR ---> dj_llrin --> dj_sched --> dj_part x P --> dj_synd
-  stream    LLR RAMs      |      (dj_shift, dj_vnu, dj_cnu)
+  stream    LLR RAMs      |      (dj_agen, dj_shift, dj_vnu, dj_cnu)
+                          |          dj_mexch (full mode minimum merge)
                           |             | hard decisions
                           +--------> dj_out ---> information bits
                                                  + status sideband
@@ -37,7 +38,7 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | Statistics counters | built, tested (tests `stats` and `stats_sat`) |
 | Clock-gate test enable (`test_en_i`) for a scan flow | built, held low in every test |
 | Approximate second minimum (a later feature) | in the reference model, the code builder and the accuracy sweep only; the RTL does not have it |
-| Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds (2 partitions, 64 lanes, 4-bit and 6-bit messages) | all lint and elaborate; the datapath and corner tests run on each test build in CI |
+| Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds (2 partitions, 64 lanes, 4-bit and 6-bit messages) | all lint and elaborate; in CI the datapath and corner tests run on the 2-partition build, and a subset of them on each other test build |
 
 ## Layout
 
@@ -65,7 +66,8 @@ Verilator 5.052, Yosys with slang, slang 11, SymbiYosys with Yices 2 and Python
 3.11 with NumPy and the IHP SG13G2 kit (`PDK_ROOT`, for its SRAM models) are
 needed; the OpenROAD tools (OpenSTA) for `make
 synth` and `make syn-part`; the
-OpenROAD flow scripts for `make pnr`; Icarus Verilog for `make gate`. The test
+OpenROAD flow scripts for `make pnr`; Icarus Verilog for `make gate`; ccache
+for the mutant builds. The test
 command, which CI runs through `.ci/run`, is:
 
 ```
@@ -78,7 +80,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make lint-tb-build` | lint, the five testbench builds and the coverage build in one job pool sized to the cores and the free memory |
 | `make elab` | Yosys (read_slang) on every build, failing on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the rotate testbench, the RAM wrapper test, the model self-test, every top-level test on the shipped build and the datapath, corner and encoder tests spread over the four test builds and three seeds |
-| `make mutants-ci` | the mutants of the units whose own tests pass, from one schema build |
+| `make mutants-ci` | the mutants of the units listed in `dv/mutants/ci_units.txt` (every unit of the table), from one schema build |
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
 | `make test-ram` | every RAM wrapper shape of the shipped build with the SRAM macro branch selected, on the kit's own SRAM models, against a reference memory; fails if the shipped build uses a shape the test lacks |
@@ -106,7 +108,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
-| proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction) | `make formal` |
+| proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
 | CI wall time on an 8-core machine | at most 30 minutes | 22 min 16 s on an otherwise idle machine, clean clone, empty HOME (209 checks passed, none failed), of which 12 min 40 s in lint and the builds | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
@@ -342,5 +344,8 @@ by 0.934 ns after it.
   those frames behind the head anyway.
 - The reference model already implements the approximate second minimum
   (descriptor bits 13:12 and code-slot parameter index 4), which the RTL and
-  the interface specification do not have yet. The specification still lists
-  those bits as reserved, and no test sets them.
+  the interface specification do not have yet. The specification lists those
+  bits as reserved, to be written as zero. Tests `spec_llr` and `spec_tab_bits`
+  set them and check that this release ignores them, while the model is given
+  the descriptor and the table without them. Both tests change with the
+  feature.
