@@ -740,10 +740,10 @@ arrangement for the 12 macros of the 16-lane dj_llrin either, so they are
 placed in the same two columns, RAMs 0 and 1 on the left and RAMs 2 and 3 on
 the right, with the side pins kept off the spans in front of the pairs.
 
-The clock tree of dj_codetab pairs macros within 300 µm and balances the levels
-of its register and macro trees. Its register tree otherwise came out seven
-levels deep beside a shallower macro tree, with 1.7 ns of skew at the slow
-corner, and the early port flops missed hold at the outputs.
+The clock tree of dj_codetab pairs macros within 300 µm. Its register tree
+comes out seven levels deep beside a shallower macro tree, with 1.7 ns of skew
+at the slow corner (2.371 to 4.094 ns). The level balancing option of the
+clock tree step is obsolete in the installed OpenROAD and changes nothing.
 
 Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
 dj_out. The pushes of dj_jobq enter one capture register per queue, which

@@ -106,12 +106,10 @@ export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
 # The clock tree of dj_codetab drove its 28 macros in clusters of four up to 1.5 mm across.
-# Pairs within 300 um shorten the wire from each leaf buffer to its macros. The register tree
-# then came out seven levels deep beside a shallower macro tree, 1.7 ns of skew at the slow
-# corner, and the early port flops missed hold at the outputs; the levels are balanced.
+# Pairs within 300 um shorten the wire from each leaf buffer to its macros.
 ifeq ($(PNR_UNIT),dj_codetab)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
-  -macro_clustering_max_diameter 300 -balance_levels
+  -macro_clustering_max_diameter 300
 endif
 export POST_CTS_TCL = $(PNR_DIR)/latency.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
