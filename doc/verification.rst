@@ -245,7 +245,7 @@ Tests
 
 The decoded stream is always ready unless a test holds it. The tests random,
 b2b, reject, reset_out, et_shift, nfix_zero, slots_high, et_limit, stats_sat,
-spec_llr, spec_tab_bits, tab_traffic_dec and tab_banks apply random
+spec_llr, spec_tab_bits, tab_traffic_dec, tab_banks and tab_landing apply random
 backpressure to it for part or all of their traffic.
 
 ==================== =================================================================== =============
@@ -380,6 +380,17 @@ tab_banks            sixteen codes of differing shape and parameters, two in eac
                      parameters goes to the new shadow, which is free, and the later
                      commit of that bank depends on it. TAB_STATUS and ERR_STATUS are
                      read after every burst
+tab_landing          parameter words of 24 codes in the eight slots, each written right  table
+                     ahead of a commit of its own slot at the shortest spacing. A valid
+                     word that replaces an invalid one must let the commit pass, and an
+                     invalid word that replaces a valid one in an otherwise complete
+                     bank must refuse it. In the first two loads of every slot, a word
+                     at the same index goes to the next slot's shadow between one such
+                     word and its commit, invalid ahead of a commit that must pass and
+                     valid ahead of one that must be refused. Every accepted commit is
+                     followed by a noisy frame on its slot, some by a noiseless frame or
+                     an encoder codeword, and TAB_STATUS and ERR_STATUS are read after
+                     every burst
 edge_sq              32 pushes at the shortest spacing, Q_STATUS and STATUS read in the  queues
                      cycle after a response. The push after the one that fills the
                      queue, offered right after its response or right after a count
@@ -463,7 +474,7 @@ Build Seed Tests in CI
 ===== ==== ==========================================================================
 ship  1    every test
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
-           tab_written and tab_banks
+           tab_written, tab_banks and tab_landing
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
            and enc_length
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes

@@ -1285,6 +1285,7 @@ package dj_tb_pkg;
   `include "dj_tb_enc.svh"
   `include "dj_tb_enc_tests.svh"
   `include "dj_tb_tab_tests.svh"
+  `include "dj_tb_landing_tests.svh"
   `include "dj_tb_edge_tests.svh"
   `include "dj_tb_spec_tests.svh"
   `include "dj_tb_tests.svh"

@@ -87,6 +87,7 @@ class dj_tests;
       "tab_traffic_enc", "tab_traffic_dec", "tab_commit_bind", "tab_written", "tab_banks":
       t_tab_traffic(name);
       "edge_sq", "edge_cq", "edge_err", "edge_bank", "edge_stats": dj_edge_tests::start(env, name);
+      "tab_landing": dj_landing_tests::start(env, enc_tests, name);
       "spec_regs", "spec_irq", "spec_reset", "spec_llr", "spec_tab_bits", "spec_axi_order":
       dj_spec_tests::start(env, name);
       default: tb_fail({"unknown test ", name});
