@@ -423,6 +423,21 @@ spec_tab_bits        parameter and shift words with their unused bits set and ra
                      and shift writes of L, 127 and L - 1
 spec_axi_order       40 writes back to back with the write response held 0 to 7 cycles   registers
                      and W up to 3 cycles after AW
+soak                 decoder jobs on five slots in both modes with random limits and     soak
+                     early termination, reject jobs, short and long frames, and encoder
+                     codewords on two other slots, wrong-length, stray and slot 7
+                     codewords among them, all at once for 50,000 to 90,000 cycles with
+                     random gaps and backpressure on both output streams. Meanwhile new
+                     codes and parameters are loaded into free shadows and committed,
+                     at times behind a parameter that validation refuses, slots are
+                     committed again while bound, some twice before the old bank
+                     drains, and words of busy shadows, out-of-range words and
+                     ITER_LIMIT values (0 included) are written. Every table write and
+                     commit is answered as the model decides at the cycle the
+                     specification names, each generator and dense-row write is held
+                     to the code-table write wait, and random reads of STATUS,
+                     Q_STATUS, ERR_STATUS, IRQ_STATUS, TAB_STATUS and the counters are
+                     checked against bounds from the transfers seen before them
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the
@@ -461,9 +476,9 @@ and report the measured figure on the other builds.
 ===== ==== ==========================================================================
 Build Seed Tests in CI
 ===== ==== ==========================================================================
-ship  1    every test
+ship  1    every test but soak
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
-           tab_written and tab_banks
+           tab_written, tab_banks and soak
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
            and enc_length
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes

@@ -86,6 +86,7 @@ class dj_tests;
       "r13": t_r13();
       "tab_traffic_enc", "tab_traffic_dec", "tab_commit_bind", "tab_written", "tab_banks":
       t_tab_traffic(name);
+      "soak": dj_soak_tests::start(env, enc_tests, name);
       "edge_sq", "edge_cq", "edge_err", "edge_bank", "edge_stats": dj_edge_tests::start(env, name);
       "spec_regs", "spec_irq", "spec_reset", "spec_llr", "spec_tab_bits", "spec_axi_order":
       dj_spec_tests::start(env, name);

@@ -8,7 +8,8 @@ TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $
   dv/formal/dj_fv_bind.sv
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh $(TB_DIR)/dj_tb_edge_tests.svh \
-  $(TB_DIR)/dj_tb_spec_tests.svh dv/formal/dj_fv_tabwait_ports.svh $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
+  $(TB_DIR)/dj_tb_spec_tests.svh $(TB_DIR)/dj_tb_soak_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
+  $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
 
@@ -41,14 +42,14 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
-  $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks, \
+  $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks soak, \
     p2/$(t)/2) \
   $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
   $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
   $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
 
 # every test on every build and seeds 1 to 3, outside CI
-TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS),$(foreach s,1 2 3,$(b)/$(t)/$(s))))
+TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS) soak,$(foreach s,1 2 3,$(b)/$(t)/$(s))))
 
 # run and reported, but not failing CI, each with its reason in the README's known issues
 TB_KNOWN_FAILING :=
