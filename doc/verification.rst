@@ -423,6 +423,32 @@ spec_tab_bits        parameter and shift words with their unused bits set and ra
                      and shift writes of L, 127 and L - 1
 spec_axi_order       40 writes back to back with the write response held 0 to 7 cycles   registers
                      and W up to 3 cycles after AW
+spec_axi_map         every word address read after traffic, then each unmapped address   registers
+                     and each read-only register written, with counters, completion
+                     entries, errors and enables away from their reset values, and a
+                     read of IRQ_EN, TAB_ADDR or ERR_STATUS offered one cycle before its
+                     write, in the same cycle and up to two cycles after it. Then a code
+                     image, commits, pushes, ERR_STATUS clears, completion pops and
+                     refused ITER_LIMIT writes, each with partial or no strobes
+spec_axi_hold        reads of counts and counters with the read response held up to 400  registers
+                     cycles while jobs leave, write responses of pushes, a refused push
+                     and a pop held up to 300 cycles, and pushes, TAB_DATA writes,
+                     pops and an ERR_STATUS clear with AW and W up to 200 cycles apart
+spec_stream_len      reject jobs with LLR frames from one beat to 302 beats, long frames  errors
+                     with TUSER on their extra beats, one of them 130 beats too long,
+                     stray beats with only a reject job queued, and codes whose Kout is
+                     128k - 1, 128k or 128k + 1 and whose T is 64k or 64k + 1, each with
+                     frames that are exact, one beat short and one beat long
+spec_stream_cq       decoded and reject jobs without a completion entry behind a full    ordering
+                     completion queue, then a job and a reject job with entries, each
+                     waiting for a pop of its own
+spec_iter_edges      ITER_LIMIT at 1 and 31 for descriptors with limit 0, ITER_LIMIT     R9
+                     written right before and right after a push, descriptor limits 1
+                     and 31, early termination at iteration 1
+spec_stats_clear     a statistics clear accepted from 4 cycles before to 14 cycles after statistics
+                     the last beat of a job, with an earlier job counted. Every counter
+                     reads zero or the job alone, all alike, and the clear removes the
+                     job from one offset on
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the
@@ -461,9 +487,10 @@ and report the measured figure on the other builds.
 ===== ==== ==========================================================================
 Build Seed Tests in CI
 ===== ==== ==========================================================================
-ship  1    every test
+ship  1    every test but spec_axi_map, spec_axi_hold, spec_stream_len, spec_stream_cq,
+           spec_iter_edges and spec_stats_clear, which run on p2 only
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
-           tab_written and tab_banks
+           tab_written, tab_banks and the six tests that run on p2 only
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
            and enc_length
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes

@@ -1287,6 +1287,7 @@ package dj_tb_pkg;
   `include "dj_tb_tab_tests.svh"
   `include "dj_tb_edge_tests.svh"
   `include "dj_tb_spec_tests.svh"
+  `include "dj_tb_probe_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

@@ -89,6 +89,9 @@ class dj_tests;
       "edge_sq", "edge_cq", "edge_err", "edge_bank", "edge_stats": dj_edge_tests::start(env, name);
       "spec_regs", "spec_irq", "spec_reset", "spec_llr", "spec_tab_bits", "spec_axi_order":
       dj_spec_tests::start(env, name);
+      "spec_axi_map", "spec_axi_hold", "spec_stream_len", "spec_stream_cq", "spec_iter_edges",
+          "spec_stats_clear":
+      dj_probe_tests::start(env, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask

@@ -8,7 +8,8 @@ TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $
   dv/formal/dj_fv_bind.sv
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh $(TB_DIR)/dj_tb_edge_tests.svh \
-  $(TB_DIR)/dj_tb_spec_tests.svh dv/formal/dj_fv_tabwait_ports.svh $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
+  $(TB_DIR)/dj_tb_spec_tests.svh $(TB_DIR)/dj_tb_probe_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
+  $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
 
@@ -27,8 +28,8 @@ TB_VERILATOR := verilator --binary --timing --assert -Wall \
   --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module dj_tb_top -I$(TB_DIR) --build-jobs $(TB_BUILD_JOBS) \
   -MAKEFLAGS OPT_FAST=-O2
 
-# CI: every test on the shipped build with seed 1, the datapath and corner tests on p2 with
-# seed 2 and again on one of the other test builds with seed 3
+# CI: every test but the p2-only ones on the shipped build with seed 1, the datapath and corner
+# tests on p2 with seed 2 and again on one of the other test builds with seed 3
 TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_busy tab_range \
   commit_invalid commit_twice zero_llr tied interleave out_stall out_stall_full reset_queued \
   reset_traffic reset_first reset_axi reset_llr reset_out et_shift small_code z_codes shortened \
@@ -40,15 +41,18 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
   spec_irq spec_reset spec_llr spec_tab_bits spec_axi_order
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
+TB_P2_ONLY_TESTS := spec_axi_map spec_axi_hold spec_stream_len spec_stream_cq spec_iter_edges \
+  spec_stats_clear
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
-  $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks, \
-    p2/$(t)/2) \
+  $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks \
+    $(TB_P2_ONLY_TESTS),p2/$(t)/2) \
   $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
   $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
   $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
 
 # every test on every build and seeds 1 to 3, outside CI
-TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS),$(foreach s,1 2 3,$(b)/$(t)/$(s))))
+TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS) $(TB_P2_ONLY_TESTS), \
+  $(foreach s,1 2 3,$(b)/$(t)/$(s))))
 
 # run and reported, but not failing CI, each with its reason in the README's known issues
 TB_KNOWN_FAILING :=
