@@ -436,9 +436,11 @@ spec_axi_hold        reads of counts and counters with the read response held up
                      pops and an ERR_STATUS clear with AW and W up to 200 cycles apart
 spec_stream_len      reject jobs with LLR frames from one beat to 302 beats, long frames  errors
                      with TUSER on their extra beats, one of them 130 beats too long,
-                     stray beats with only a reject job queued, and codes whose Kout is
-                     128k - 1, 128k or 128k + 1 and whose T is 64k or 64k + 1, each with
-                     frames that are exact, one beat short and one beat long
+                     stray beats with only a reject job queued, a frame start or a stray
+                     beat held for 300 cycles right behind the frame of the last queued
+                     job, and codes whose Kout is 128k - 1, 128k or 128k + 1 and whose
+                     T is 64k or 64k + 1, each with frames that are exact, one beat
+                     short and one beat long
 spec_stream_cq       decoded and reject jobs without a completion entry behind a full    ordering
                      completion queue, then a job and a reject job with entries, each
                      waiting for a pop of its own

@@ -786,6 +786,55 @@ class dj_probe_tests;
       env.clear_err();
     end
 
+    // a beat right behind the frame of the last queued job waits for the next push
+    for (int round = 0; round < 4; round++) begin
+      dj_frame frame;
+      dj_job job;
+      bit next_user;
+      int taken_early;
+      next_user = round % 2 == 0;
+      for (int n = 0; n <= round % 3; n++) env.push(env.desc(0, 4, n % 3, 1, 0), job);
+      for (int n = 0; n <= round % 3; n++) begin
+        frame = env.encoded_frame(0, 4.0 + real'(n));
+        user_pattern((round == 3 && n == 0) ? exact - 2 : exact, 0, 0, users);
+        drive_beats(frame, users);
+        sb.frame_sent(frame);
+      end
+      frame = next_user ? env.encoded_frame(0, 5.0) : env.random_frame(64, 40);
+      users.delete();
+      users.push_back(next_user);
+      if (next_user) user_pattern(exact, 0, 0, users);
+      taken_early = 0;
+      fork
+        drive_beats(frame, users);
+        begin
+          repeat (300) begin
+            @(negedge vif.clk);
+            if (vif.s_llr.tvalid && vif.s_llr_ready) taken_early++;
+            next_cycle();
+          end
+          if (taken_early != 0) begin
+            tb_fail($sformatf("%0d LLR beats taken with every pushed job's frame in, beat %s TUSER %0d",
+                              taken_early, (round == 3) ? "behind a short frame with" : "with", next_user));
+          end
+          host.read_expect(REG_ERR, (round == 3) ? 32'h4 : 32'h0, '1, "ERR_STATUS with a beat held behind the last frame");
+          env.push(env.desc(0, 4, round % 3, 1, 0), job);
+        end
+      join
+      if (next_user) begin
+        sb.frame_sent(frame);
+      end else begin
+        env.wait_cycles(10);
+        host.read_expect(REG_ERR, (round == 3) ? 32'h0c : 32'h08, '1, "ERR_STATUS after the held stray beat");
+        user_pattern(exact, 0, 0, users);
+        frame = env.encoded_frame(0, 5.0);
+        drive_beats(frame, users);
+        sb.frame_sent(frame);
+      end
+      env.wait_done();
+      env.clear_err();
+    end
+
     // Kout at 128k - 1, 128k and 128k + 1, T at 64k and 64k + 1, each frame exact and one beat off
     begin
       int base_kout;
