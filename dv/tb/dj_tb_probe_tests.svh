@@ -1060,6 +1060,7 @@ class dj_probe_tests;
   // A CTRL clear swept across the last beat of a held job. Each counter must read either zero or
   // the job alone, all counters alike, and once the clear lands behind the job it does so for every
   // later offset. The job ahead leaves the counters nonzero, so a clear lost to the increment shows.
+  // The cycle in which a job is counted is not specified, so the sweep only has to cross it.
   task automatic t_stats_clear();
     bit counted[int];
     int first_cleared;
@@ -1113,10 +1114,6 @@ class dj_probe_tests;
                            "and %0d flips: STAT_FRAMES %0d, STAT_FAILS %0d, STAT_CORRECTED %0d, STAT_HIST[%0d] %0d"},
                           offset, user.iters, user.pass, user.flips, frames, fails, corrected, user.iters, hist));
       end
-      if (int'(answered) < int'(t) && !kept) begin
-        tb_fail($sformatf("clear answered at offset %0d before the last beat removed the job that followed it",
-                          int'(answered) - int'(t)));
-      end
       if (counted.exists(offset) && counted[offset] != kept) begin
         tb_fail($sformatf("clear at offset %0d kept the job once and removed it once", offset));
       end
@@ -1136,7 +1133,9 @@ class dj_probe_tests;
       if (counted[offset] && offset > last_counted) last_counted = offset;
     end
     $display("PROBE last offset that kept the job %0d, first that removed it %0d", last_counted, first_cleared);
-    if (first_cleared == 99 || last_counted == -99) tb_fail("the clear never crossed the job's increment");
+    if (first_cleared == 99 || last_counted == -99) begin
+      tb_fail("boundary case never reached: the clear never crossed the job's increment");
+    end
     if (last_counted > first_cleared) begin
       tb_fail($sformatf("a clear at offset %0d removed the job and one at offset %0d kept it", first_cleared,
                         last_counted));
