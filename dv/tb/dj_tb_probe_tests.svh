@@ -553,7 +553,8 @@ class dj_probe_tests;
     env.load_code(0, env.case_short);
     jobs = 14;
     for (int n = 0; n < jobs; n++) begin
-      env.job_with_frame(env.desc(0, int'(urange(2, 6)), n % 3, n % 2 == 1, 1), env.encoded_frame(0, 3.0 + real'(n % 4)));
+      env.job_with_frame(env.desc(0, int'(urange(2, 6)), n % 3, n % 2 == 1, 1),
+                         env.encoded_frame(0, 3.0 + real'(n % 4)));
     end
 
     // reads held while the jobs leave and post their entries
@@ -650,7 +651,8 @@ class dj_probe_tests;
         write_split(REG_TAB_DATA, word.data, n == 0, int'(urange(100, 200)), resp);
         edges.give_port();
         if (resp != RESP_OKAY) tb_fail($sformatf("TAB_DATA with AW and W apart: %s", resp.name()));
-        host.read_expect(REG_TAB_ADDR, {13'b0, 3'd5, 1'b0, 3'd0, 12'(5 + n)}, '1, "TAB_ADDR after a split TAB_DATA write");
+        host.read_expect(REG_TAB_ADDR, {13'b0, 3'd5, 1'b0, 3'd0, 12'(5 + n)}, '1,
+                         "TAB_ADDR after a split TAB_DATA write");
         edges.take_port();
         write_split(REG_CQ_POP, 0, n == 1, int'(urange(100, 200)), resp);
         edges.give_port();
@@ -817,7 +819,8 @@ class dj_probe_tests;
             tb_fail($sformatf("%0d LLR beats taken with every pushed job's frame in, beat %s TUSER %0d",
                               taken_early, (round == 3) ? "behind a short frame with" : "with", next_user));
           end
-          host.read_expect(REG_ERR, (round == 3) ? 32'h4 : 32'h0, '1, "ERR_STATUS with a beat held behind the last frame");
+          host.read_expect(REG_ERR, (round == 3) ? 32'h4 : 32'h0, '1,
+                           "ERR_STATUS with a beat held behind the last frame");
           env.push(env.desc(0, 4, round % 3, 1, 0), job);
         end
       join
@@ -850,7 +853,9 @@ class dj_probe_tests;
         dj_code_info boundary;
         env.load_code(n + 1, env.case_short, $sformatf("n_short=%0d", shortened[n]));
         boundary = env.code_of(n + 1);
-        if (n < 3 && (boundary.kout + 1) % 128 > 2) tb_fail($sformatf("Kout %0d not at a beat boundary", boundary.kout));
+        if (n < 3 && (boundary.kout + 1) % 128 > 2) begin
+          tb_fail($sformatf("Kout %0d not at a beat boundary", boundary.kout));
+        end
         if (n >= 3 && boundary.t % 64 > 1) tb_fail($sformatf("T %0d not at a beat boundary", boundary.t));
       end
       for (int round = 0; round < 3; round++) begin
@@ -876,7 +881,9 @@ class dj_probe_tests;
   // one holds itself and every job behind it until a pop
   task automatic wait_out_count(int unsigned count, int timeout, string what);
     for (int cycle = 0; sb.outputs < count; cycle++) begin
-      if (cycle > timeout) tb_fail($sformatf("%s: %0d of %0d jobs out after %0d cycles", what, sb.outputs, count, timeout));
+      if (cycle > timeout) begin
+        tb_fail($sformatf("%s: %0d of %0d jobs out after %0d cycles", what, sb.outputs, count, timeout));
+      end
       next_cycle();
     end
   endtask
@@ -915,7 +922,8 @@ class dj_probe_tests;
     for (int n = 0; n < 8; n++) begin
       if (n % 4 == 3) env.job_with_frame(env.desc((n == 3) ? 6 : 0, 2, (n == 3) ? 0 : 3, 1, 0),
                                          env.random_frame(64, 30));
-      else env.job_with_frame(env.desc(0, int'(urange(1, 5)), n % 3, n % 2 == 1, 0), env.encoded_frame(0, 3.0 + real'(n)));
+      else env.job_with_frame(env.desc(0, int'(urange(1, 5)), n % 3, n % 2 == 1, 0),
+                              env.encoded_frame(0, 3.0 + real'(n)));
     end
     wait_out_count(40, 20000, "jobs without a completion entry behind a full queue");
     host.read_expect(REG_Q_STATUS, 32'h2000, '1, "Q_STATUS after jobs without entries");
@@ -1106,8 +1114,9 @@ class dj_probe_tests;
       host.read_value(REG_STAT_CORRECTED, corrected);
       host.read_value(REG_STAT_HIST + 12'(4 * user.iters), hist);
       kept = frames != 0;
-      $display("PROBE clear at offset %0d from the last beat (response at %0d): frames %0d fails %0d corrected %0d hist[%0d] %0d",
-               offset, int'(answered) - int'(t), frames, fails, corrected, user.iters, hist);
+      $display({"PROBE clear at offset %0d from the last beat (response at %0d): frames %0d fails %0d ",
+                "corrected %0d hist[%0d] %0d"}, offset, int'(answered) - int'(t), frames, fails, corrected,
+               user.iters, hist);
       if (frames > 1 || hist != 32'(kept) || fails != 32'(kept && !user.pass)
           || corrected != (kept ? 32'(user.flips) : 32'h0)) begin
         tb_fail($sformatf({"clear accepted %0d cycles from the last beat of a job with %0d iterations, pass %0d ",
