@@ -319,6 +319,34 @@ enc_reset_first      an encoder beat held through reset                         
 enc_reset_out        reset with a codeword part-way out of the encoder output            reset
 enc_throughput       cycles per codeword with the input always valid and the output      targets
                      always ready, both reference codes
+enc_length_flag      inputs driven beat by beat with pauses. ERR_STATUS is read before   errors
+                     and after the first extra beat of a long input, then cleared and
+                     read again after its TLAST, and before and after the TLAST of short
+                     and right-length inputs, also on a code that fills its last beat
+                     and on a single-beat code. Long inputs of 64, 65, 130 and 200
+                     beats, each followed at once by a right-length codeword. Inputs
+                     of 1 and 150 beats on a slot whose only commit was refused and on
+                     a slot never committed leave bit 7 clear
+enc_list_ends        codes built by the testbench with ``|F| = 0`` (``Mb = 1``, up to    encoder
+                     ``Nb = 72`` at ``Z = L``) and ``|F| = 8`` (``Mb = 2``, the list in
+                     shuffled order over both parity columns), then the same shapes at
+                     ``Z = L - 8`` with random data in every table location that the
+                     code does not use, the reserved parameter words left zero. The
+                     unpunctured codewords are decoded noiseless in both modes
+enc_short_punct      the largest ``n_short`` at ``q = 0`` and at ``q = Z - 1``,          puncturing
+                     ``q = Z - 1`` alone, ``n_short`` ending on a column boundary and,
+                     where the 5,256-bit code loads, with bit 12 set, then the first
+                     refused ``n_short`` and ``q``
+enc_shared_slot      codewords and jobs on one slot at once. A commit to a code of       banks
+                     another generator and length in the middle of an input, then the
+                     old bank held by the encoder alone and by the decoder alone, with
+                     a shadow write and a TAB_STATUS read one output beat before the
+                     end, after it and between jobs. Encoder output decoded on the same
+                     slot while the encoder streams
+enc_stall_beats      output held at each beat position of a codeword, once for 3,000     corner case
+                     cycles with four more codewords offered, then released one beat at
+                     a time. A reset with the output held part-way and the input
+                     blocked, then codes of another shape
 stats_sat            counters written near all ones in the flops, in a state traffic     statistics
                      can reach, then frames, fails, rejects, flips and the bin of
                      iteration 3 driven past the top, then the clear control
@@ -472,9 +500,10 @@ and report the measured figure on the other builds.
 ===== ==== ==========================================================================
 Build Seed Tests in CI
 ===== ==== ==========================================================================
-ship  1    every test
+ship  1    every test except the five below that run on p2 alone
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
-           tab_written, tab_banks and tab_landing
+           tab_written, tab_banks, tab_landing, enc_length_flag, enc_list_ends,
+           enc_short_punct, enc_shared_slot and enc_stall_beats
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
            and enc_length
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes

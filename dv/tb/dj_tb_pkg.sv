@@ -1288,6 +1288,7 @@ package dj_tb_pkg;
   `include "dj_tb_landing_tests.svh"
   `include "dj_tb_edge_tests.svh"
   `include "dj_tb_spec_tests.svh"
+  `include "dj_tb_probe_enc_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

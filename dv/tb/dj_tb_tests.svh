@@ -90,6 +90,8 @@ class dj_tests;
       "tab_landing": dj_landing_tests::start(env, enc_tests, name);
       "spec_regs", "spec_irq", "spec_reset", "spec_llr", "spec_tab_bits", "spec_axi_order":
       dj_spec_tests::start(env, name);
+      "enc_length_flag", "enc_list_ends", "enc_short_punct", "enc_shared_slot", "enc_stall_beats":
+      dj_probe_enc_tests::start(env, enc_tests, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask

@@ -8,8 +8,8 @@ TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $
   dv/formal/dj_fv_bind.sv
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh $(TB_DIR)/dj_tb_landing_tests.svh \
-  $(TB_DIR)/dj_tb_edge_tests.svh $(TB_DIR)/dj_tb_spec_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
-  $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
+  $(TB_DIR)/dj_tb_edge_tests.svh $(TB_DIR)/dj_tb_spec_tests.svh $(TB_DIR)/dj_tb_probe_enc_tests.svh \
+  dv/formal/dj_fv_tabwait_ports.svh $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
 
@@ -44,6 +44,7 @@ TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened punctur
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
   $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks \
     tab_landing,p2/$(t)/2) \
+  $(foreach t,enc_length_flag enc_list_ends enc_short_punct enc_shared_slot enc_stall_beats,p2/$(t)/2) \
   $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
   $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
   $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
