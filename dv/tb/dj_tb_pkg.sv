@@ -1290,6 +1290,7 @@ package dj_tb_pkg;
   `include "dj_tb_spec_tests.svh"
   `include "dj_tb_soak_tests.svh"
   `include "dj_tb_probe_tests.svh"
+  `include "dj_tb_probe_enc_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

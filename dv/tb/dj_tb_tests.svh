@@ -94,6 +94,8 @@ class dj_tests;
       "spec_axi_map", "spec_axi_hold", "spec_stream_len", "spec_stream_cq", "spec_iter_edges",
           "spec_stats_clear":
       dj_probe_tests::start(env, name);
+      "enc_length_flag", "enc_list_ends", "enc_short_punct", "enc_shared_slot", "enc_stall_beats":
+      dj_probe_enc_tests::start(env, enc_tests, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask

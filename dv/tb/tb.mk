@@ -9,7 +9,7 @@ TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh $(TB_DIR)/dj_tb_landing_tests.svh \
   $(TB_DIR)/dj_tb_edge_tests.svh $(TB_DIR)/dj_tb_spec_tests.svh $(TB_DIR)/dj_tb_soak_tests.svh \
-  $(TB_DIR)/dj_tb_probe_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
+  $(TB_DIR)/dj_tb_probe_tests.svh $(TB_DIR)/dj_tb_probe_enc_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
@@ -43,7 +43,7 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
 TB_P2_ONLY_TESTS := spec_axi_map spec_axi_hold spec_stream_len spec_stream_cq spec_iter_edges \
-  spec_stats_clear soak
+  spec_stats_clear soak enc_length_flag enc_list_ends enc_short_punct enc_shared_slot enc_stall_beats
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
   $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks \
     tab_landing $(TB_P2_ONLY_TESTS),p2/$(t)/2) \
