@@ -16,16 +16,16 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # tree as well.
 set latencies {
   dj_regs    {0.605 0.277}
-  dj_codetab {3.590 2.562}
+  dj_codetab {2.340 1.344}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}
-  dj_out     {1.667 0.811}
+  dj_out     {1.709 0.808}
   dj_synd    {0.827 0.380}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.263 0.613}
   dj_mexch:DJ_CFG_L8  {1.044 0.475}
-  dj_enc:DJ_CFG_L8    {1.836 1.045}
-  dj_llrin:DJ_CFG_L16 {2.132 1.322}
+  dj_enc:DJ_CFG_L8    {1.539 0.691}
+  dj_llrin:DJ_CFG_L16 {2.441 1.318}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG
 set key $unit

@@ -79,7 +79,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make lint` | Verilator `-Wall` and slang on every build, in parallel |
 | `make lint-tb-build` | lint, the five testbench builds and the coverage build in one job pool sized to the cores and the free memory |
 | `make elab` | Yosys (read_slang) on every build, failing on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
-| `make test` | the rotate testbench, the RAM wrapper test, the model self-test, every top-level test on the shipped build and the datapath, corner and encoder tests spread over the four test builds and three seeds |
+| `make test` | the rotate testbench, the RAM wrapper test, the model self-test, every top-level test on the shipped build except the soak and probe tests that run on the 2-partition build only, and the datapath, corner and encoder tests spread over the four test builds and three seeds |
 | `make mutants-ci` | the mutants of the units listed in `dv/mutants/ci_units.txt` (every unit of the table), from one schema build |
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
@@ -88,10 +88,10 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
 | `make accuracy` | the floating-point against fixed-point sweep (outside CI, about an hour) |
-| `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 35 to 40 minutes) |
+| `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 15 to 40 minutes) |
 | `make syn-part` | synthesis and timing of one partition (outside CI) |
 | `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI, several hours) |
-| `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it and on the gate build's RTL in Verilator with their port traces compared cycle by cycle, and the reset check of the whole netlist in Icarus from X (outside CI, 30 to 40 minutes) |
+| `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it and on the gate build's RTL in Verilator with their port traces compared cycle by cycle, and the reset check of the whole netlist in Icarus from X (outside CI, about 10 minutes) |
 | `make cases` | rebuilds the code files, including the model sweep that picks the approximate-minimum offsets (needs galois, 15 to 20 minutes) |
 
 ## Measured results
@@ -146,33 +146,29 @@ one OpenSTA run links the whole hierarchical netlist, so the paths between the
 partitions and the shared units are timed. Setup is checked at the slow corner
 (1.08 V, 125 °C) and hold at the fast corner (1.32 V, -40 °C), with wire-load
 estimates, an ideal clock and no placement. A flat run was not attempted. The
-figures come from an earlier RTL, before the port registers of the later layout
-attempts (statistics read, queue capture, encoder and decoder posts, the
-three-cycle commit check and the reference counts), the registered table
-request and written flags of dj_codetab and the local reset stage of dj_out,
-which `make synth` has not run on.
+figures below come from a run on the present RTL.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
 | dj_part | 4 | 303,042 | 36,085 | 15 |
-| dj_enc | 1 | 127,415 | 14,033 | 3 |
-| dj_mexch | 1 | 94,547 | 13,441 | 0 |
-| dj_llrin | 1 | 30,775 | 3,399 | 52 |
-| dj_codetab | 1 | 14,155 | 4,872 | 28 |
-| dj_jobq | 1 | 9,053 | 2,496 | 0 |
-| dj_out | 1 | 6,453 | 1,356 | 12 |
+| dj_enc | 1 | 127,751 | 14,109 | 3 |
+| dj_mexch | 1 | 94,495 | 13,441 | 0 |
+| dj_llrin | 1 | 31,814 | 3,399 | 52 |
+| dj_codetab | 1 | 16,241 | 5,315 | 28 |
+| dj_jobq | 1 | 9,250 | 2,583 | 0 |
+| dj_out | 1 | 6,376 | 1,368 | 12 |
 | dj_stats | 1 | 6,403 | 1,208 | 0 |
-| dj_synd | 1 | 5,480 | 168 | 0 |
-| dj_sched | 1 | 1,716 | 266 | 0 |
-| dj_regs | 1 | 679 | 130 | 0 |
+| dj_synd | 1 | 5,454 | 168 | 0 |
+| dj_sched | 1 | 1,696 | 266 | 0 |
+| dj_regs | 1 | 716 | 143 | 0 |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
-| Block | | 1,508,857 and 207,634 buffers from repair | 185,711 | 155 |
+| Block | | 1,512,377 and 207,621 buffers from repair | 186,342 | 155 |
 
 | Figure | Value |
 | --- | --- |
-| cell and macro area before placement | 37.7 mm² |
-| worst setup slack, slow corner | +0.85 ns, no failing endpoint |
-| three worst setup paths | +0.849 ns from encoder input TDATA to the dj_enc_in gearbox, +1.022 ns from the dj_regs write address to the dj_codetab commit check, +1.072 ns from encoder input TDATA to the dj_enc_in ready register |
+| cell and macro area before placement | 37.8 mm² |
+| worst setup slack, slow corner | +0.93 ns, no failing endpoint |
+| three worst setup paths | +0.934 ns from encoder input TDATA to the dj_enc_in gearbox, +1.165 ns from encoder input TDATA to the encoder length error, +1.208 ns from encoder input TDATA to the dj_enc_in ready register |
 | worst hold slack, fast corner, before hold repair | -0.29 ns at the data input of a dj_cnu sign SRAM |
 
 The decoder alone synthesizes to 1.35 million cells, about twice the plan's
@@ -187,22 +183,21 @@ state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
 The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
 32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
 columns, code s4), because the shipped build and p2 are too large to build in
-Verilator here, while the gate build keeps every unit of the block in 166,504
+Verilator here, while the gate build keeps every unit of the block in 168,017
 cells. Only the RAM and clock-gate wrappers stay behavioural, and the two RAMs
 of the gate build that map to SRAM macros run on the kit's own SRAM models.
 Tests `clean`, `random` (24 noisy frames, each compared with the model) and
 `enc_loopback` pass on the netlist and on the RTL of the gate build, and their
-port traces (every `dj_ldpc` port in every cycle) are identical on the two: 612,
-1,389 and 642 cycles. The Icarus reset check of the whole netlist from X finds
+port traces (every `dj_ldpc` port in every cycle) are identical on the two: 771,
+1,515 and 800 cycles. The Icarus reset check of the whole netlist from X finds
 every control output known after reset, with an AXI4-Lite access and a stream
 beat in the first cycle after reset behaving as specified. These results come
-from the same earlier RTL as the synthesis figures, and `make gate` has not run
-on the changes since. The earlier difference in cycle counts between netlist and RTL came from
+from a run on the present RTL. The earlier difference in cycle counts between netlist and RTL came from
 the testbench, which drew its stimulus from the same random generator as the
 checkers bound into the RTL, so one seed gave different stimulus on the two
-(verification plan, section Gate-level checks). The target took about 77
-minutes of summed step time on a machine loaded with layout runs, with a peak
-of 2.7 GB.
+(verification plan, section Gate-level checks). The target took 9 minutes
+on an 8-core machine that also ran one layout and `make synth`, with a peak of
+2.9 GB.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout). A
@@ -253,55 +248,50 @@ the unit's row.
 | dj_part | 4 lanes | 82a7e95 | finished in 154 min: 17,787 cells, routed, no router violation, PASS | +0.3553 ns | +0.0224 ns | +0.2652 ns, +0.4975 ns | 1.263 ns, 0.613 ns |
 | dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
 | dj_out | shipped | 8a4ef85, with the local reset stage | finished in 76 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | +0.5586 ns | -0.0083 ns from the output beat register to `m_out_o[56]` (9 endpoints, all `m_out_o`) | +1.1982 ns, +0.2077 ns | 1.667 ns, 0.811 ns |
-| dj_enc | 8 lanes | 82a7e95 | stopped after 181 min in the third iteration of detailed routing (27,782 violations) | +0.021 ns after the repair that follows global routing | -0.011 ns after that repair | | |
-| dj_codetab | shipped | 8e0fa40 with the final report of 82a7e95 | stopped after 130 min in the first iteration of detailed routing (37,599 violations at 80 %) | -0.451 ns at a parameter register after the repair that follows global routing | -0.106 ns after that repair | | |
-| dj_llrin | 16 lanes | fb63daa | stopped after 96 min in the second iteration of detailed routing (28,411 violations at 50 %) | -0.934 ns after the repair that follows global routing | +0.173 ns after that repair | | |
+| dj_out | shipped | 05919cd, hold repaired to 0.4 ns | finished in 106 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | -0.1596 ns from `adm_valid_i` through four hold delay cells to the order list | +0.0064 ns | +1.3433 ns, +0.4531 ns | 1.709 ns, 0.808 ns |
+| dj_enc | 8 lanes | 05919cd | finished in 182 min: 27,918 cells, routed, no router violation, PASS | +0.1153 ns | +0.1096 ns | +1.4817 ns, +0.4447 ns | 1.539 ns, 0.691 ns |
+| dj_codetab | shipped | f6aeb4d (its clock tree option `-balance_levels` is obsolete and had no effect) | finished in 246 min: 26,212 cells, 28 macros, routed, no router violation, FAIL | -0.5717 ns from the generator read register to `gen_rd_data_o[379]` | -0.1560 ns from a parameter register to `code_o[295]` | +0.4073 ns, +0.6827 ns | 2.340 ns, 1.344 ns |
+| dj_llrin | 16 lanes | f6aeb4d | finished in 188 min: 21,041 cells, 12 macros, routed, 5 router violations, FAIL | -1.8570 ns from the column need register to the gearbox register | -0.1483 ns from a RAM read register to `llr_rd_data_o[219]` | +0.2110 ns, +0.8705 ns | 2.441 ns, 1.318 ns |
 
-dj_regs, dj_sched, dj_stats, dj_synd, dj_part and dj_mexch pass against their
-own routed figures. dj_jobq, which missed hold at `reject_o` by 0.0081 ns
-against the estimate its constraints counted from, passes with its routed
-figure in the constraint file. dj_out misses hold by 0.0276 ns at a block output and recovery by 0.1546 ns. Its reset
-reaches the farthest flop through a chain of about 18 buffers from placement
-repair, 6.4 ns after the port, which the budget of the synchronized reset
-(3.5 ns after the edge) leaves no room for. The present dj_out therefore
-takes its reset through a local stage of its own, released one cycle after the
-block synchronizer, so that its tree has a whole cycle; no layout has run on it
-yet. The hold miss at `m_out_o` was covered in earlier attempts by a wider hold
-target at the ports, a hook that is gone. dj_enc no longer misses setup at
-`hold_i`, which now arrives from a flop in dj_codetab, but its detailed routing
-did not converge in three hours on a loaded machine. dj_codetab now takes its
-table requests through an input register and answers from flops, with no
-reset on its parameter banks, and misses setup after global routing at the
-parameter registers, which are also its `code_o` port registers and sit
-between the request register and the `code_o` pins across a die sized to 28
-macros. dj_llrin at 16 lanes keeps the repair after global routing, which did
-not hit the router's heap underflow (GRT-0183) this time, and still misses setup
-by 0.934 ns after it.
+dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
+lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
+`hold_i` from a flop in dj_codetab and no longer misses setup there.
+
+dj_out has had three finished runs. The local reset stage removed its recovery
+miss. Repaired to 0.2 ns of hold, it missed hold by 0.0083 ns at `m_out_o`,
+because the clock tree as estimated after global routing reached its output
+beat register 0.45 ns later than the routed tree. Repaired to 0.4 ns, it meets
+hold but misses setup by 0.1596 ns, because four hold delay cells sit on the
+late admission input `adm_valid_i` (6.0 ns into the cycle) on its way to the
+order list. An input register on the admission port would remove that path
+from the hold repair.
+
+dj_codetab misses setup by 0.5717 ns at its generator read port and hold by
+0.1560 ns at its `code_o` port. Its register tree is seven levels deep beside a
+shallower macro tree, with 1.7 ns of skew after clock tree synthesis, so early
+port flops need hold delay and late ones lack setup. dj_llrin at 16 lanes
+misses setup by 1.857 ns in its gearbox, where weak cells drive long nets
+around the macro pairs with transitions above 1 ns, and leaves 5 router
+violations. Each of these three units is listed in the known issues after its
+attempts.
 
 ## Known issues
 
 - `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats,
-  dj_synd, dj_jobq, dj_part (4 lanes) and dj_mexch (8 lanes) pass against their
-  own routed figures. dj_out finished and misses hold by 0.0276 ns at
-  `m_out_o` and recovery by 0.1546 ns at its reset tree; its RTL has since
-  taken a local reset stage for the recovery miss, which no layout has run on.
-  dj_enc (8 lanes), dj_codetab and dj_llrin (16 lanes) have no finished run:
-  each was stopped in detailed routing to leave the machine to the CI check,
-  dj_codetab with setup -0.451 ns and dj_llrin with setup -0.934 ns after the
-  repair that follows global routing, and dj_enc with setup and hold within
-  0.03 ns of zero there. dj_codetab, dj_enc and dj_llrin still count their
-  ports from the estimate of the clock tree step. dj_jobq is repaired to
-  0.1 ns of hold instead of the shared 0.2 ns, because repair to 0.2 ns stops
-  the flow at its buffer limit on the hold loops of its queue entries.
+  dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8 lanes) and dj_enc (8 lanes)
+  pass against their own routed figures. Three units miss after their
+  attempts, with their best figures: dj_out (three finished runs) missed hold
+  by 0.0083 ns at `m_out_o` with hold repaired to 0.2 ns, and setup by
+  0.1596 ns at its admission input with hold repaired to 0.4 ns; dj_codetab
+  misses setup by 0.5717 ns and hold by 0.1560 ns at its ports, from 1.7 ns of
+  clock skew between its register and macro trees; dj_llrin (16 lanes) misses
+  setup by 1.857 ns in its gearbox and leaves 5 router violations. dj_jobq is
+  repaired to 0.1 ns of hold instead of the shared 0.2 ns, because repair to
+  0.2 ns stops the flow at its buffer limit on the hold loops of its queue
+  entries, and dj_out to 0.4 ns.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
-- `make synth` and `make gate` have not run on the present RTL: the port
-  registers and flop-driven enables of dj_regs, dj_enc, dj_out and dj_jobq,
-  the registered table request, flop answers and written flags of dj_codetab,
-  and the local reset stage of dj_out. The synthesis and gate-level figures
-  above come from the RTL before them. `make elab` of the shipped build passes
-  on the present RTL.
 - The 2-core CI wall time (107 min 26 s, close to its limit of 120 minutes)
   was taken on a loaded machine and on an older tree. No figure on an idle
   2-core machine exists.
