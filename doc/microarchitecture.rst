@@ -688,7 +688,7 @@ that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
 floorplan is exercised by dj_codetab (28 macros) and dj_out (12 macros) at the
 shipped size and by dj_llrin at 16 lanes (12 macros). The cell count of the
-16-lane dj_llrin has not been recorded.
+16-lane dj_llrin after layout is 21,041 (``make pnr``).
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
