@@ -110,7 +110,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 22 min 16 s on an otherwise idle machine, clean clone, empty HOME (209 checks passed, none failed), of which 12 min 40 s in lint and the builds | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 23 min 7 s on an otherwise idle machine, clean clone, empty HOME (225 checks passed, none failed), of which 13 min 21 s in lint and the builds | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
@@ -274,6 +274,29 @@ misses setup by 1.857 ns in its gearbox, where weak cells drive long nets
 around the macro pairs with transitions above 1 ns, and leaves 5 router
 violations. Each of these three units is listed in the known issues after its
 attempts.
+
+## Release 1.0
+
+Release 1.0 is the tree tagged `v1.0`, whose ID register reads 0x444A0100
+(version 1.0). Each release check of the requirements, with its figure on this
+RTL:
+
+| Check | Result | Make target |
+| --- | --- | --- |
+| lint | Verilator `-Wall` and slang clean on all five builds | `make lint` |
+| elab | every build elaborates with no latch outside the clock gate, no combinational loop and no undriven or multiply driven net | `make elab` |
+| test | 132 top-level runs, the rotate, RAM and model tests, all pass | `make test` |
+| coverage | 99.4 % of lines and branches, 68 of 68 cover points | `make coverage` |
+| formal | 8 of 8 proofs pass, all unbounded | `make formal` |
+| mutants | 30 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` |
+| CI | 225 checks passed, none failed, 23 min 7 s on 8 cores | `.ci/run` |
+| make synth | shipped build meets 96 MHz at the slow corner (setup +0.93 ns, no failing endpoint); hold -0.29 ns before repair with an ideal clock | `make synth` |
+| make pnr | 8 of 11 units pass (dj_part, dj_enc, dj_mexch and dj_llrin at reduced lane counts); dj_out, dj_codetab and dj_llrin miss, see the known issues | `make pnr` |
+| make gate | netlist of the gate build passes `clean`, `random` and `enc_loopback` with traces identical to the RTL, and the reset check from X | `make gate` |
+
+The layout check is not met for three units, and no layout of the shipped sizes
+of the partition, dj_enc, dj_mexch and dj_llrin exists. The known issues below
+hold no data corruption, no hang and no missing feature of release 1.0.
 
 ## Known issues
 
