@@ -121,6 +121,7 @@ package dj_pkg;
   localparam int unsigned HD_BUF_W = 3;
   localparam int unsigned LLR_IN_W = 8;
   localparam int unsigned QCOUNT_W = 8;
+  localparam int unsigned D_W = 5;
   localparam int unsigned MAX_ITER = 31;
   localparam int unsigned DEFAULT_ITER = 8;
 
@@ -194,6 +195,9 @@ package dj_pkg;
     logic [K_W-1:0]              k_split;
     logic [K_W-1:0]              k_full;
     logic                        full_default;
+    logic [D_W-1:0]              d_split;
+    logic [D_W-1:0]              d_full;
+    logic                        approx_default;
     logic [QSHIFT_W-1:0]         llr_shift;
     logic [NSHORT_W-1:0]         n_short;
     logic [NPUNCT_W-1:0]         n_punct;
@@ -209,9 +213,18 @@ package dj_pkg;
     MODE_RSVD    = 2'd3
   } dj_mode_e;
 
+  // check node of a job, descriptor bits 13:12
+  typedef enum logic [1:0] {
+    CHECK_DEFAULT = 2'd0,
+    CHECK_EXACT   = 2'd1,
+    CHECK_APPROX  = 2'd2,
+    CHECK_RSVD    = 2'd3
+  } dj_check_e;
+
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
-    logic [3:0]        rsvd;
+    logic [1:0]        rsvd;
+    dj_check_e         check;
     logic              cpl;
     logic              et;
     dj_mode_e          mode;
@@ -226,6 +239,7 @@ package dj_pkg;
     logic              bank;
     logic [ITER_W-1:0] limit;
     logic              full;
+    logic              approx;
     logic              et;
     logic              cpl;
     logic              reject;
@@ -286,6 +300,8 @@ package dj_pkg;
     logic [MB_W-1:0]      mb;
     logic [K_W-1:0]       k;
     logic                 full;
+    logic                 approx;
+    logic [D_W-1:0]       d;
   } dj_issue_t;
 
   // host access to the code table
@@ -338,7 +354,7 @@ package dj_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_STAT_CORRECTED = 12'h08C;
   localparam logic [AXIL_ADDR_W-1:0] REG_STAT_HIST = 12'h100;
 
-  localparam logic [31:0] DJ_ID = 32'h444A_0100;
+  localparam logic [31:0] DJ_ID = 32'h444A_0101;
 
   // AXI4-Lite
   typedef struct packed {

@@ -28,7 +28,7 @@
 #define DJ_REG_STAT_HIST(n)   (0x100u + 4u * (uint32_t)(n))
 #define DJ_STAT_HIST_BINS     32u
 
-#define DJ_ID_VALUE 0x444A0100u
+#define DJ_ID_VALUE 0x444A0101u
 
 /* BUILD */
 #define DJ_BUILD_LANES_SHIFT 0

@@ -99,7 +99,7 @@ class dj_env;
   endfunction
 
   function logic [31:0] desc(int slot, int limit = 0, int mode = 0, bit et = 1, bit cpl = 0,
-                             int tag = -1);
+                             int tag = -1, int check = 0);
     dj_desc_t d;
     d = '0;
     d.code  = SLOT_W'(slot);
@@ -107,6 +107,7 @@ class dj_env;
     d.mode  = dj_mode_e'(mode);
     d.et    = et;
     d.cpl   = cpl;
+    d.check = dj_check_e'(check);
     d.tag   = TAG_W'((tag < 0) ? next_tag() : tag);
     return d;
   endfunction

@@ -351,7 +351,7 @@ package dj_tb_pkg;
   endclass
 
   // ID value of the interface specification, release 1.0
-  localparam logic [31:0] SPEC_ID = 32'h444A_0100;
+  localparam logic [31:0] SPEC_ID = 32'h444A_0101;
   localparam int unsigned HD_WORD_W = 80;
   localparam int unsigned HD_BUFS_MAX = 1 << HD_BUF_W;
 
