@@ -55,7 +55,8 @@ module dj_jobq
 
   // bind the descriptor to the active bank of its slot
   assign bank = tab_active_i[desc_i.code];
-  assign job_reject = !tab_valid_i[desc_i.code] || (desc_i.mode == MODE_RSVD);
+  assign job_reject = !tab_valid_i[desc_i.code] || (desc_i.mode == MODE_RSVD)
+      || (desc_i.check == CHECK_RSVD);
 
   always_comb begin
     job        = '0;
@@ -69,6 +70,8 @@ module dj_jobq
       job.bank = bank;
       job.full = (desc_i.mode == MODE_FULL)
           || ((desc_i.mode == MODE_DEFAULT) && code_i[desc_i.code][bank].full_default);
+      job.approx = (desc_i.check == CHECK_APPROX)
+          || ((desc_i.check == CHECK_DEFAULT) && code_i[desc_i.code][bank].approx_default);
     end
   end
 
