@@ -81,6 +81,7 @@ module dj_codetab
   localparam int unsigned PARAM_DECODE = 1;
   localparam int unsigned PARAM_LENGTH = 2;
   localparam int unsigned PARAM_NFIX = 3;
+  localparam int unsigned PARAM_CHECK = 4;
   localparam int unsigned PARAM_FPOS = 8;
   localparam int unsigned PARAM_LAST = PARAM_FPOS + NFIX_MAX - 1;
 
@@ -90,6 +91,9 @@ module dj_codetab
   localparam int unsigned PARAM_WORDS = PARAM_NFIX + 1 + NFIX_MAX;
 
   dj_code_t                   code_q        [CODES] [2];
+  logic     [        D_W-1:0] d_split_q     [CODES] [2];
+  logic     [        D_W-1:0] d_full_q      [CODES] [2];
+  logic                       approx_default_q[CODES] [2];
   logic     [            1:0] bank_valid_q  [CODES];
   logic     [            1:0] bank_valid_d  [CODES];
   logic     [PARAM_WORDS-1:0] written_q     [CODES] [2];
@@ -383,7 +387,8 @@ module dj_codetab
   end
 
   // Parameters. The banks have no reset, because a commit refuses a bank with a word that was
-  // not written since reset. They are also the code_o port registers.
+  // not written since reset. They are also the code_o port registers. The check-node word
+  // (index 4) is the exception below.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < CODES; slot++) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -417,7 +422,41 @@ module dj_codetab
     end
   end
 
-  assign code_o = code_q;
+  // The check-node word is not required by a commit and must read as zero until it is written,
+  // so its 11 bits per bank take the reset instead of a written flag. Every flop of the library
+  // has a reset pin, so this costs no area.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          d_split_q[slot][bank]        <= '0;
+          d_full_q[slot][bank]         <= '0;
+          approx_default_q[slot][bank] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < CODES; slot++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (param_we_q[bank][slot] && req_q.index == TAB_INDEX_W'(PARAM_CHECK)) begin
+            d_split_q[slot][bank]        <= req_q.data[4:0];
+            d_full_q[slot][bank]         <= req_q.data[12:8];
+            approx_default_q[slot][bank] <= req_q.data[16];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < CODES; slot++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        code_o[slot][bank]                = code_q[slot][bank];
+        code_o[slot][bank].d_split        = d_split_q[slot][bank];
+        code_o[slot][bank].d_full         = d_full_q[slot][bank];
+        code_o[slot][bank].approx_default = approx_default_q[slot][bank];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
