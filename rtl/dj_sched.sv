@@ -49,6 +49,7 @@ module dj_sched
     logic                 bank;
     logic [ITER_W-1:0]    limit;
     logic                 full;
+    logic                 approx;
     logic                 et;
     logic [LLR_BUF_W-1:0] llr_buf;
     logic [HD_BUF_W-1:0]  hd_buf;
@@ -57,6 +58,7 @@ module dj_sched
     logic [NB_W-1:0]      nb;
     logic [NB_W-1:0]      kb;
     logic [K_W-1:0]       k;
+    logic [D_W-1:0]       d;
     logic [Z_W-1:0]       kept;
     logic [NSHORT_W-1:0]  n_short;
     logic [COL_W-1:0]     last_col;
@@ -130,6 +132,7 @@ module dj_sched
     head_slot.bank     = frame_i.job.bank;
     head_slot.limit    = frame_i.job.limit;
     head_slot.full     = frame_i.job.full;
+    head_slot.approx   = frame_i.job.approx;
     head_slot.et       = frame_i.job.et;
     head_slot.llr_buf  = frame_i.llr_buf;
     head_slot.hd_buf   = hd_next_q;
@@ -138,6 +141,7 @@ module dj_sched
     head_slot.nb       = head_code.nb;
     head_slot.kb       = head_code.nb - NB_W'(head_code.mb);
     head_slot.k        = frame_i.job.full ? head_code.k_full : head_code.k_split;
+    head_slot.d        = frame_i.job.full ? head_code.d_full : head_code.d_split;
     head_slot.kept     = head_code.z - Z_W'(head_code.n_punct);
     head_slot.n_short  = head_code.n_short;
     head_slot.last_col = COL_W'(head_passes - 1'b1);
@@ -231,6 +235,8 @@ module dj_sched
       issue_d.mb = issue_ctx.mb;
       issue_d.k = issue_ctx.k;
       issue_d.full = issue_ctx.full;
+      issue_d.approx = issue_ctx.approx;
+      issue_d.d = issue_ctx.d;
     end
   end
 
