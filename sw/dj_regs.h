@@ -103,6 +103,7 @@
 #define DJ_PARAM_DECODE 1u
 #define DJ_PARAM_LENGTH 2u
 #define DJ_PARAM_NFIX   3u
+#define DJ_PARAM_CHECK  4u
 #define DJ_PARAM_FPOS(f) (8u + (uint32_t)(f))
 
 #define DJ_PARAM_Z_SHIFT         0
@@ -127,6 +128,11 @@
 #define DJ_PARAM_FPOS_LANE_MASK  0x7Fu
 #define DJ_PARAM_FPOS_COL_SHIFT  8
 #define DJ_PARAM_FPOS_COL_MASK   0x7u
+#define DJ_PARAM_D_SPLIT_SHIFT   0
+#define DJ_PARAM_D_SPLIT_MASK    0x1Fu
+#define DJ_PARAM_D_FULL_SHIFT    8
+#define DJ_PARAM_D_FULL_MASK     0x1Fu
+#define DJ_PARAM_APPROX_DEFAULT  (1u << 16)
 #define DJ_NFIX_MAX              8u
 
 /* shift, generator and dense-row region indices */
@@ -146,12 +152,18 @@
 #define DJ_DESC_MODE_MASK   0x3u
 #define DJ_DESC_ET          (1u << 10)
 #define DJ_DESC_CPL         (1u << 11)
+#define DJ_DESC_CHECK_SHIFT 12
+#define DJ_DESC_CHECK_MASK  0x3u
 #define DJ_DESC_TAG_SHIFT   16
 #define DJ_DESC_TAG_MASK    0xFFFFu
 
 #define DJ_MODE_DEFAULT 0u
 #define DJ_MODE_SPLIT   1u
 #define DJ_MODE_FULL    2u
+
+#define DJ_CHECK_DEFAULT 0u
+#define DJ_CHECK_EXACT   1u
+#define DJ_CHECK_APPROX  2u
 
 #define DJ_DESC(code, limit, mode, flags, tag)                            \
   ((((uint32_t)(code) & DJ_DESC_CODE_MASK) << DJ_DESC_CODE_SHIFT) |       \
