@@ -79,7 +79,8 @@ bind dj_sched dj_fv_sched #(
     .HD_BUFS (CFG.hd_bufs),
     .LLR_BUFS(CFG.llr_bufs),
     .PARTS   (CFG.parts),
-    .MAX_NB  (CFG.max_nb)
+    .MAX_NB  (CFG.max_nb),
+    .CODES   (CFG.codes)
 ) u_fv_sched (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -107,7 +108,10 @@ bind dj_sched dj_fv_sched #(
     .hd_busy       (hd_busy_q),
     .hd_next_valid (hd_next_valid_q),
     .hd_next       (hd_next_q),
-    .last_slot     (last_slot_q)
+    .last_slot     (last_slot_q),
+    .code_i        (code_i),
+    .approx        ({slot_q[1].approx, slot_q[0].approx}),
+    .offset        ({slot_q[1].d, slot_q[0].d})
 );
 
 bind dj_llrin dj_fv_llrin #(

@@ -50,7 +50,8 @@ module dj_fv_jobq
   logic    expected_reject;
 
   always_comb begin
-    expected_reject = !tab_valid_i[desc_i.code] || (desc_i.mode == MODE_RSVD);
+    expected_reject = !tab_valid_i[desc_i.code] || (desc_i.mode == MODE_RSVD)
+        || (desc_i.check == CHECK_RSVD);
     expected        = '0;
     expected.tag    = desc_i.tag;
     expected.code   = desc_i.code;
@@ -63,6 +64,11 @@ module dj_fv_jobq
       MODE_SPLIT: expected.full = 1'b0;
       MODE_FULL:  expected.full = 1'b1;
       default:    expected.full = code_i[desc_i.code][tab_active_i[desc_i.code]].full_default;
+    endcase
+    unique case (desc_i.check)
+      CHECK_EXACT:  expected.approx = 1'b0;
+      CHECK_APPROX: expected.approx = 1'b1;
+      default:      expected.approx = code_i[desc_i.code][tab_active_i[desc_i.code]].approx_default;
     endcase
   end
 
@@ -131,6 +137,7 @@ module dj_fv_jobq
   // one tracked job and one tracked completion entry
   logic               job_q;
   dj_job_t            job_want_q;
+  logic               job_by_default_q;
   logic    [SQ_W-1:0] job_ahead_q;
   logic               job_leaves;
   logic               entry_q;
@@ -170,7 +177,8 @@ module dj_fv_jobq
 
   always_ff @(posedge clk_i) begin
     if (push_i && pick_job && !job_q) begin
-      job_want_q <= expected;
+      job_want_q       <= expected;
+      job_by_default_q <= (desc_i.check == CHECK_DEFAULT);
     end
     if (cq_push_i && pick_entry && !entry_q) begin
       entry_want_q <= cq_entry_i;
@@ -215,6 +223,9 @@ module dj_fv_jobq
       && desc_i.code == acquire_code_o && expected.bank != acquire_bank_o);
   jobq_reject_out :
   cover property (@(posedge clk_i) rst_ni && job_leaves && job_want_q.reject && job_want_q.cpl);
+  jobq_default_approx_out :
+  cover property (@(posedge clk_i) rst_ni && job_leaves && !job_want_q.reject && job_want_q.approx
+      && job_by_default_q);
   jobq_entry_out :
   cover property (@(posedge clk_i) rst_ni && entry_at_head && cq_take && cq_push_i);
   jobq_entry_behind_full :

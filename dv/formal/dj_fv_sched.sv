@@ -5,6 +5,7 @@ module dj_fv_sched
     parameter int unsigned LLR_BUFS = 3,
     parameter int unsigned PARTS = 2,
     parameter int unsigned MAX_NB = 8,
+    parameter int unsigned CODES = 8,
     parameter int unsigned SLACK = 10
 ) (
     input logic                                 clk_i,
@@ -33,7 +34,10 @@ module dj_fv_sched
     input logic      [ HD_BUFS-1:0]            hd_busy,
     input logic                                 hd_next_valid,
     input logic      [ HD_BUF_W-1:0]            hd_next,
-    input logic                                 last_slot
+    input logic                                 last_slot,
+    input dj_code_t                             code_i       [CODES][2],
+    input logic      [          1:0]            approx,
+    input logic      [          1:0][D_W-1:0]   offset
 );
 
   localparam int unsigned INDEX_W = (HD_BUFS > 1) ? $clog2(HD_BUFS) : 1;
@@ -110,6 +114,33 @@ module dj_fv_sched
       job_llr_q <= frame_i.llr_buf;
     end else if (job_done) begin
       job_q <= 1'b0;
+    end
+  end
+
+  // check node of each slot's job, taken at its admission
+  dj_code_t                admit_code;
+  logic     [1:0]          want_approx_q;
+  logic     [1:0][D_W-1:0] want_offset_q;
+  logic                    check_ok;
+
+  assign admit_code = code_i[frame_i.job.code][frame_i.job.bank];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (admit && admit_slot == slot[0]) begin
+        want_approx_q[slot] <= frame_i.job.approx;
+        want_offset_q[slot] <= frame_i.job.full ? admit_code.d_full : admit_code.d_split;
+      end
+    end
+  end
+
+  always_comb begin
+    check_ok = 1'b1;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (active[slot]) begin
+        check_ok = check_ok && approx[slot] == want_approx_q[slot]
+            && offset[slot] == want_offset_q[slot];
+      end
     end
   end
 
@@ -279,6 +310,13 @@ module dj_fv_sched
   sched_last_pass :
   assert property (@(posedge clk_i) !rst_ni || !(pass_seen_q || pass_start)
       || last_pass == last_slot);
+  sched_slot_check_node :
+  assert property (@(posedge clk_i) !rst_ni || check_ok);
+
+  // every column of a pass carries its job's check node
+  sched_pass_check_node :
+  assert property (@(posedge clk_i) !rst_ni || !issue.valid
+      || (issue.approx == want_approx_q[issue.slot] && issue.d == want_offset_q[issue.slot]));
 
   sched_pair_done :
   cover property (@(posedge clk_i) rst_ni && job_done && active != '0);
@@ -287,6 +325,9 @@ module dj_fv_sched
       && elapsed_q[0] + 3 >= bound[0]);
   sched_contest_after_1 :
   cover property (@(posedge clk_i) rst_ni && contest_q && contest_last_q);
+  sched_check_nodes_differ :
+  cover property (@(posedge clk_i) rst_ni && issue.valid && issue.first_col && active == 2'b11
+      && want_approx_q[0] != want_approx_q[1] && want_offset_q[0] != want_offset_q[1]);
 `else
   frame_in_free_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -328,6 +369,12 @@ module dj_fv_sched
   sched_last_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_seen_q || pass_start |-> last_pass == last_slot);
+
+  sched_pass_check_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue.valid
+      |-> issue.approx == want_approx_q[issue.slot] && issue.d == want_offset_q[issue.slot]);
+  sched_slot_check_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_ok);
 `endif
 
 endmodule
