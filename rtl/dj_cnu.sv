@@ -29,6 +29,7 @@ module dj_cnu
     // accumulator update (stage C), beta in row order
     input logic                                    upd_valid_i,
     input logic                                    upd_first_i,
+    input logic                                    upd_approx_i,
     input logic                                    upd_slot_i,
     input logic [ COL_W-1:0]                       upd_col_i,
     input logic [   Z_W-1:0]                       upd_z_i,
@@ -38,15 +39,18 @@ module dj_cnu
     input logic [MAX_MB-1:0][LANES-1:0]            hd_i,
 
     // pass end (stage X)
-    input  logic                       x_valid_i,
-    input  logic                       x_slot_i,
-    input  logic [MB_W-1:0]            x_mb_i,
-    input  logic                       x_full_i,
-    output logic [ROWS-1:0]            x_sign_o,
-    output logic [ROWS-1:0]            x_parity_o,
-    output logic [ROWS-1:0][MAG_W-1:0] x_min1_o,
-    output logic [ROWS-1:0][MAG_W-1:0] x_min2_o,
-    input  logic [ROWS-1:0]            sign_total_i,
+    input  logic                        x_valid_i,
+    input  logic                        x_slot_i,
+    input  logic [ MB_W-1:0]            x_mb_i,
+    input  logic                        x_full_i,
+    input  logic                        x_approx_i,
+    input  logic [MAG_W-1:0]            x_offset_i,
+    input  logic [MAG_W-1:0]            x_clamp_from_i,
+    output logic [ ROWS-1:0]            x_sign_o,
+    output logic [ ROWS-1:0]            x_parity_o,
+    output logic [ ROWS-1:0][MAG_W-1:0] x_min1_o,
+    output logic [ ROWS-1:0][MAG_W-1:0] x_min2_o,
+    input  logic [ ROWS-1:0]            sign_total_i,
 
     // row minima over all partitions (full mode, two cycles after stage X)
     input logic                       merge_valid_i,
@@ -88,7 +92,8 @@ module dj_cnu
       sign: 1'b0,
       parity: 1'b0
   };
-  localparam int unsigned ACC_BITS = LANES * $bits(acc_t);
+  localparam int unsigned MIN2_BITS = LANES * MAG_W;
+  localparam int unsigned ACC_BITS = LANES * $bits(acc_t) - MIN2_BITS;
   localparam int unsigned MINIMA_BITS = LANES * $bits(minima_t);
   localparam int unsigned INDEX_SIGN_BITS = LANES * $bits(index_sign_t);
 
@@ -108,6 +113,8 @@ module dj_cnu
   acc_t                              acc_d          [MAX_MB][LANES];
   logic [     MAX_MB-1:0]            acc_en;
   logic [     MAX_MB-1:0]            acc_clk;
+  logic [     MAX_MB-1:0]            min2_en;
+  logic [     MAX_MB-1:0]            min2_clk;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_row_used
     assign row_used_upd[row] = (MB_W'(row) < upd_mb_i);
@@ -146,20 +153,31 @@ module dj_cnu
   // accumulator update
   for (genvar row = 0; row < MAX_MB; row++) begin : g_update
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      acc_t base;
-      acc_t next;
+      acc_t             base;
+      acc_t             next;
+      logic             below_min1;
+      logic             min2_takes_min1;
+      logic [MAG_W-1:0] min2_beta;
 
       assign base = upd_first_i ? ACC_NEUTRAL : acc_q[row][lane];
+      assign below_min1 = beta_mag_i[row][lane] < base.min1;
+
+      // An approximate pass forces beta and the select of the min2 update low, so that the
+      // min2 compare and multiplexer stay still while their flops are not clocked.
+      assign min2_beta = upd_approx_i ? '0 : beta_mag_i[row][lane];
+      assign min2_takes_min1 = below_min1 && !upd_approx_i;
 
       always_comb begin
         next = base;
         if (lane_used[row][lane]) begin
-          if (beta_mag_i[row][lane] < base.min1) begin
-            next.min2 = base.min1;
+          if (below_min1) begin
             next.min1 = beta_mag_i[row][lane];
             next.idx  = upd_col_i[IDX_W-1:0];
-          end else if (beta_mag_i[row][lane] < base.min2) begin
-            next.min2 = beta_mag_i[row][lane];
+          end
+          if (min2_takes_min1) begin
+            next.min2 = base.min1;
+          end else if (min2_beta < base.min2) begin
+            next.min2 = min2_beta;
           end
           next.sign   = base.sign ^ beta_sign_i[row][lane];
           next.parity = base.parity ^ hd_i[row][lane];
@@ -171,7 +189,8 @@ module dj_cnu
   end
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_acc
-    assign acc_en[row] = upd_valid_i && row_used_upd[row];
+    assign acc_en[row]  = upd_valid_i && row_used_upd[row];
+    assign min2_en[row] = acc_en[row] && !upd_approx_i;
 
     dj_clkgate #(
         .BITS(ACC_BITS)
@@ -182,13 +201,60 @@ module dj_cnu
         .clk_o    (acc_clk[row])
     );
 
-    acc_t acc_row_q[LANES];
+    dj_clkgate #(
+        .BITS(MIN2_BITS)
+    ) u_min2_gate (
+        .clk_i    (clk_i),
+        .en_i     (min2_en[row]),
+        .test_en_i(test_en_i),
+        .clk_o    (min2_clk[row])
+    );
+
+    logic [MAG_W-1:0] min1_row_q  [LANES];
+    logic [MAG_W-1:0] min2_row_q  [LANES];
+    logic [IDX_W-1:0] idx_row_q   [LANES];
+    logic             sign_row_q  [LANES];
+    logic             parity_row_q[LANES];
 
     always_ff @(posedge acc_clk[row]) begin
-      acc_row_q <= acc_d[row];
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        min1_row_q[lane]   <= acc_d[row][lane].min1;
+        idx_row_q[lane]    <= acc_d[row][lane].idx;
+        sign_row_q[lane]   <= acc_d[row][lane].sign;
+        parity_row_q[lane] <= acc_d[row][lane].parity;
+      end
     end
 
-    assign acc_q[row] = acc_row_q;
+    always_ff @(posedge min2_clk[row]) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        min2_row_q[lane] <= acc_d[row][lane].min2;
+      end
+    end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign acc_q[row][lane] = '{
+              min1: min1_row_q[lane],
+              min2: min2_row_q[lane],
+              idx: idx_row_q[lane],
+              sign: sign_row_q[lane],
+              parity: parity_row_q[lane]
+          };
+    end
+  end
+
+  // The min2 field is stale after an approximate pass, which takes min(min1 + d, M) instead.
+  // The threshold is M - d floored at zero, so the sum below it never exceeds M.
+  logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] pass_min2;
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_pass_min2
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [MAG_W-1:0] min1;
+      logic [MAG_W-1:0] offered;
+
+      assign min1 = acc_q[row][lane].min1;
+      assign offered = (min1 >= x_clamp_from_i) ? MAG_MAX : min1 + x_offset_i;
+      assign pass_min2[row][lane] = x_approx_i ? offered : acc_q[row][lane].min2;
+    end
   end
 
   // pass end exchange, minima only in full mode
@@ -197,7 +263,7 @@ module dj_cnu
       assign x_sign_o[row*LANES+lane]   = x_valid_i && row_used_x[row] && acc_q[row][lane].sign;
       assign x_parity_o[row*LANES+lane] = x_valid_i && row_used_x[row] && acc_q[row][lane].parity;
       assign x_min1_o[row*LANES+lane]   = (x_valid_i && x_full_i) ? acc_q[row][lane].min1 : '0;
-      assign x_min2_o[row*LANES+lane]   = (x_valid_i && x_full_i) ? acc_q[row][lane].min2 : '0;
+      assign x_min2_o[row*LANES+lane]   = (x_valid_i && x_full_i) ? pass_min2[row][lane] : '0;
     end
   end
 
@@ -221,7 +287,7 @@ module dj_cnu
           };
       assign local_minima[row][lane] = '{
               min1: acc_q[row][lane].min1,
-              min2: acc_q[row][lane].min2,
+              min2: pass_min2[row][lane],
               owner: 1'b0
           };
       assign merged_minima[row][lane] = '{
@@ -347,7 +413,10 @@ module dj_cnu
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> beta_ok);
 
   accumulators_ordered_at_exchange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i |-> acc_ordered);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i && !x_approx_i |-> acc_ordered);
+
+  min2_idle_in_approx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_approx_i |-> min2_en == '0);
 
   // a slot never loads local and merged minima in one cycle
   merge_not_with_own_exchange :

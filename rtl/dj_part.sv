@@ -55,6 +55,7 @@ module dj_part
   localparam int unsigned MSG_W = CFG.msg_w;
   localparam int unsigned IDX_W = dj_idx_w(CFG);
   localparam int unsigned LAMBDA_BITS = LANES * MSG_W;
+  localparam int unsigned MSG_MAX = dj_msg_max(CFG);
 
   // pipeline stages after issue
   localparam int unsigned STAGE_R = 0;
@@ -80,6 +81,9 @@ module dj_part
     logic [MB_W-1:0]     mb;
     logic [K_W-1:0]      k;
     logic                full;
+    logic                approx;
+    logic [MAG_W-1:0]    offset;
+    logic [MAG_W-1:0]    clamp_from;
     logic [Z_W-1:0]      short_lanes;
   } ctx_t;
 
@@ -140,6 +144,9 @@ module dj_part
     issue_ctx.mb          = issue_i.mb;
     issue_ctx.k           = issue_i.k;
     issue_ctx.full        = issue_i.full;
+    issue_ctx.approx      = issue_i.approx;
+    issue_ctx.offset      = MAG_W'(issue_i.d);
+    issue_ctx.clamp_from  = (32'(issue_i.d) >= MSG_MAX) ? '0 : MAG_W'(MSG_MAX - 32'(issue_i.d));
     issue_ctx.short_lanes = short_lanes_i;
   end
 
@@ -251,6 +258,7 @@ module dj_part
       .total_sign_o  (state_sign),
       .upd_valid_i   (stage_live[STAGE_C]),
       .upd_first_i   (ctx_q[STAGE_C].first_col),
+      .upd_approx_i  (ctx_q[STAGE_C].approx),
       .upd_slot_i    (ctx_q[STAGE_C].slot),
       .upd_col_i     (ctx_q[STAGE_C].col),
       .upd_z_i       (ctx_q[STAGE_C].z),
@@ -262,6 +270,9 @@ module dj_part
       .x_slot_i      (ctx_q[STAGE_X].slot),
       .x_mb_i        (ctx_q[STAGE_X].mb),
       .x_full_i      (ctx_q[STAGE_X].full),
+      .x_approx_i    (ctx_q[STAGE_X].approx),
+      .x_offset_i    (ctx_q[STAGE_X].offset),
+      .x_clamp_from_i(ctx_q[STAGE_X].clamp_from),
       .x_sign_o      (sign_o),
       .x_parity_o    (parity_o),
       .x_min1_o      (min1_o),
