@@ -45,7 +45,6 @@ module dj_cnu
     input  logic                        x_full_i,
     input  logic                        x_approx_i,
     input  logic [MAG_W-1:0]            x_offset_i,
-    input  logic [MAG_W-1:0]            x_clamp_from_i,
     output logic [ ROWS-1:0]            x_sign_o,
     output logic [ ROWS-1:0]            x_parity_o,
     output logic [ ROWS-1:0][MAG_W-1:0] x_min1_o,
@@ -243,16 +242,16 @@ module dj_cnu
   end
 
   // The min2 field is stale after an approximate pass, which takes min(min1 + d, M) instead.
-  // The threshold is M - d floored at zero, so the sum below it never exceeds M.
+  // The offset arrives clamped to M, so the sum reaches M exactly when it carries out.
   logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] pass_min2;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_pass_min2
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      logic [MAG_W-1:0] min1;
+      logic [  MAG_W:0] sum;
       logic [MAG_W-1:0] offered;
 
-      assign min1 = acc_q[row][lane].min1;
-      assign offered = (min1 >= x_clamp_from_i) ? MAG_MAX : min1 + x_offset_i;
+      assign sum = {1'b0, acc_q[row][lane].min1} + {1'b0, x_offset_i};
+      assign offered = sum[MAG_W-1:0] | {MAG_W{sum[MAG_W]}};
       assign pass_min2[row][lane] = x_approx_i ? offered : acc_q[row][lane].min2;
     end
   end

@@ -83,7 +83,6 @@ module dj_part
     logic                full;
     logic                approx;
     logic [MAG_W-1:0]    offset;
-    logic [MAG_W-1:0]    clamp_from;
     logic [Z_W-1:0]      short_lanes;
   } ctx_t;
 
@@ -145,8 +144,7 @@ module dj_part
     issue_ctx.k           = issue_i.k;
     issue_ctx.full        = issue_i.full;
     issue_ctx.approx      = issue_i.approx;
-    issue_ctx.offset      = MAG_W'(issue_i.d);
-    issue_ctx.clamp_from  = (32'(issue_i.d) >= MSG_MAX) ? '0 : MAG_W'(MSG_MAX - 32'(issue_i.d));
+    issue_ctx.offset      = (32'(issue_i.d) >= MSG_MAX) ? MAG_W'(MSG_MAX) : MAG_W'(issue_i.d);
     issue_ctx.short_lanes = short_lanes_i;
   end
 
@@ -272,7 +270,6 @@ module dj_part
       .x_full_i      (ctx_q[STAGE_X].full),
       .x_approx_i    (ctx_q[STAGE_X].approx),
       .x_offset_i    (ctx_q[STAGE_X].offset),
-      .x_clamp_from_i(ctx_q[STAGE_X].clamp_from),
       .x_sign_o      (sign_o),
       .x_parity_o    (parity_o),
       .x_min1_o      (min1_o),
