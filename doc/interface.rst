@@ -159,16 +159,20 @@ Index Bits      Field
 2     12:0      ``n_short``, shortened bits
 2     22:16     ``q``, punctured lanes per information block column
 3     3:0       ``|F|``, number of listed positions, 0 to 8
+4     4:0       ``d_split``, offset of the approximate check node in split mode
+4     12:8      ``d_full``, offset of the approximate check node in full min-sum mode
+4     16        default check node, 0 exact, 1 approximate
 8+f   6:0       lane of position ``f`` of the list F
 8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
 ===== ========= =====================================================================
 
-Indices 4 to 7 are reserved for later features. This release accepts and
+Indices 5 to 7 are reserved for later features. This release accepts and
 ignores a write there, and software must leave them unwritten or write zero.
-Unused bits are ignored. Parameters are undefined after reset. Each parameter word of each
-bank is marked written by the first accepted ``TAB_DATA`` write to it after
-reset, and only reset clears the mark, so a bank that was never written fails
-validation.
+Unused bits are ignored. Parameters are undefined after reset, except index 4,
+which reads as zero in a bank where it has not been written since reset. Each
+parameter word of each bank is marked written by the first accepted
+``TAB_DATA`` write to it after reset, and only reset clears the mark, so a bank
+that was never written fails validation.
 A list position with parity block column ``m`` and lane ``l`` is codeword bit
 ``(Kb + m)·Z + l``.
 
@@ -217,7 +221,8 @@ of the following holds, and the active bank is then kept.
 * a word that the commit uses has not been written since reset. The words used
   are indices 0 to 3 and ``8 + f`` for every ``f < |F|``.
 
-The shifts, the generator and the dense rows are not checked.
+Index 4, the shifts, the generator and the dense rows are not checked. Every
+offset is accepted, because the second minimum it forms is clamped to ``M``.
 
 Registers
 ---------
@@ -231,8 +236,8 @@ read-only register is ignored, both with OKAY.
 ======= =================== ====== ==========================================================
 Offset  Name                Access Description
 ======= =================== ====== ==========================================================
-0x000   ID                  RO     0x444A0100: "DJ" (31:16), major version (15:8) and minor
-                                   version (7:0), 1.0 for this release
+0x000   ID                  RO     0x444A0101: "DJ" (31:16), major version (15:8) and minor
+                                   version (7:0), 1.1 for this release
 0x004   BUILD               RO     lanes (7:0), partitions (11:8), message bits (15:12),
                                    hard-decision buffers (19:16), code slots (23:20)
 0x008   CTRL                WO     bit 0 writes 1 to clear all statistics counters
@@ -286,18 +291,26 @@ Bits   Field   Meaning
 9:8    mode    0 default mode of the slot, 1 split, 2 full min-sum, 3 reserved
 10     et      early termination enable
 11     cpl     post a completion entry
-15:12          reserved, must be zero, ignored by this release
+13:12  check   check node: 0 default of the slot, 1 exact, 2 approximate, 3 reserved
+15:14          reserved, must be zero, ignored by this release
 31:16  tag     returned with the result
 ====== ======= =========================================================================
 
 A push to a full queue is answered with SLVERR, sets ERR_STATUS bit 0 and
 changes nothing, so the driver can retry the same descriptor. An accepted
 descriptor is checked at the push. It is a reject job when its code slot has no
-valid active bank or its mode is 3. A reject job is queued like any other and
-sets ERR_STATUS bit 1. Otherwise the job is bound at the push to the slot's
-active bank, and the limit, mode, early-termination bit and completion bit are
-fixed then. Later writes to ``ITER_LIMIT``, the table or a commit do not change
-a job already pushed.
+valid active bank, its mode is 3 or its check field is 3. A reject job is queued
+like any other and sets ERR_STATUS bit 1. Otherwise the job is bound at the push
+to the slot's active bank, and the limit, mode, check node, early-termination
+bit and completion bit are fixed then. The job decodes with the approximate
+check node when its check field is 2, or when it is 0 and bit 16 of index 4 is
+set in the bound bank. Later writes to ``ITER_LIMIT``, the table or a commit do
+not change a job already pushed.
+
+Bits 13:12 and parameter index 4 were reserved in release 1.0, and software
+written for that release leaves them zero. A check field of 0 selects the
+slot's default, which is the exact check node while index 4 is zero, so such
+software decodes as before.
 
 Jobs take LLR frames from the LLR stream in push order, one frame per job. A
 reject job takes its frame and drops it. Results leave the decoded stream in
@@ -481,6 +494,29 @@ Note that when two edges of a row part tie for the smallest magnitude,
 ``min1 = min2``, so every edge gets the same magnitude whichever edge ``idx``
 names.
 
+Approximate second minimum
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules above are those of the exact check node. A job whose check node is
+approximate, see `Descriptors and jobs`_, follows them with one change to the
+row state. In step 6 each row part keeps ``min1``, ``idx`` and the sign product
+as before, but its ``min2`` is not taken from the edges. It is
+
+``min2' = min(min1 + d, M)``
+
+with ``d`` the ``d_split`` of the bound bank for a split-mode job and its
+``d_full`` for a full-mode job. In split mode ``min2'`` is the part's ``min2``.
+In full min-sum mode the row's ``min1`` and the edge that holds it are found as
+in the exact rule, and the row's ``min2`` is the smaller of ``min2'`` of the part
+that holds that edge and the ``min1`` of every other part.
+
+With this check node the rule for ``idx`` decides messages. When two edges of
+a row part tie for the smallest magnitude in split mode, the edge that ``idx``
+names receives ``min2'`` and the other receives ``min1``, which differ when
+``d > 0``. The same holds in full min-sum mode for a tie inside the part that
+holds the row's minimum. A tie between edges of two parts gives the row a
+``min2`` equal to its ``min1``, as in the exact rule.
+
 Iterations, syndrome and termination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -554,8 +590,8 @@ Errors
 Bit   Name           Case                                      Action
 ===== ============== ========================================= ================================================
 0     SQ_FULL        push to a full submission queue           push refused, SLVERR
-1     REJECT         descriptor with an invalid slot or mode 3 reject job queued, its frame dropped, it completes
-                                                               in order with reject status
+1     REJECT         descriptor with an invalid slot, mode 3   reject job queued, its frame dropped, it completes
+                     or check field 3                          in order with reject status
 2     LLR_LEN        LLR frame short or long                   missing LLRs 0 or extra beats dropped, decoded,
                                                                status flag
 3     LLR_STRAY      LLR beat with no frame open and TUSER 0   beat dropped
@@ -611,6 +647,7 @@ includes every job that can be admitted before the decode result. This is the
 fixed pipeline latency bound that every job is tested against.
 
 In steady state with no backpressure and 8 iterations per job without early
-termination, the block decodes one 2,048-bit frame (Z = 64, Nb = 32, Mb = 6)
-per 72 cycles or fewer and one 5,256-bit frame (Z = 73, Nb = 72, Mb = 6) per
-160 cycles or fewer, measured between output frames after the first four.
+termination, with either check node, the block decodes one 2,048-bit frame
+(Z = 64, Nb = 32, Mb = 6) per 72 cycles or fewer and one 5,256-bit frame
+(Z = 73, Nb = 72, Mb = 6) per 160 cycles or fewer, measured between output
+frames after the first four.
