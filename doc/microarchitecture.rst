@@ -138,7 +138,8 @@ Only control state takes the asynchronous reset: the request valid bit, the
 ready, error and hold flops, the commit check flag, the active banks, the bank
 valid bits, the written flags, the reference counts, the parameter write
 enables, the RAM write strobes and the two-stage read strobes that load the
-generator and dense-row port registers. The parameter banks (2,128 flops in the
+generator and dense-row port registers, and also the check-node fields of
+parameter index 4. The other parameter registers (2,128 flops in the
 shipped build), the request register, the commit check's registers and bank
 select, the RAM write registers and the port registers have no reset. Each of
 them is read only while a control bit with a reset marks it as loaded, except
@@ -154,6 +155,11 @@ written, in the same way as a commit that fails the parameter checks. A valid
 bank therefore never exposes a parameter that was not written since reset. The
 list positions from ``|F|`` on may hold any value, and every unit masks them with
 ``|F|``.
+
+Index 4 has no written flag and is not a word that a commit uses. Its fields
+(``d_split``, ``d_full`` and the default bit, 11 flops per bank) take the reset
+instead, so a bank whose index 4 was not written since reset reads it as zero
+and decodes with the exact check node by default.
 
 Each bank has an 8-bit reference count, raised when dj_jobq or the encoder binds
 the bank and lowered when dj_out or the encoder releases it. All four events may
@@ -178,7 +184,8 @@ Job flow
 --------
 
 1. dj_regs forwards an accepted ``SQ_PUSH`` write to dj_jobq. dj_jobq validates
-   the descriptor against the slot's active bank, resolves the limit and mode,
+   the descriptor against the slot's active bank, resolves the limit, mode and
+   check node,
    binds the bank (``acquire_o``) and queues the job. A reject job binds nothing.
 2. dj_llrin takes the head job when it can take a frame. It writes the frame
    into a free LLR buffer (each partition has its own LLR RAM) and hands a
@@ -257,7 +264,10 @@ Decoder pipeline
 ----------------
 
 Every partition runs the same stages in lock step from one issue bundle. Each
-stage is one register.
+stage is one register, and each stage register carries the pass context of its
+column: slot, column slot, first and last column, code shape, ``k``, mode and
+check node with its offset. Consecutive columns of the two slots can therefore
+differ in every field.
 
 ===== ==================================================================================
 Stage Work
@@ -272,7 +282,8 @@ V1    APP = λ + Σ α
 V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
 B     reverse rotate of β and the hard decision into row order; hard decisions are
       written to the hard-decision buffer
-C     row accumulator update (min1, min2, idx, sign, parity); edge signs written
+C     row accumulator update (min1, min2 in exact passes, idx, sign, parity); edge signs
+      written
 X     pass end: sign and parity exchange, syndrome reduce, row state of the slot loaded
 M1    full mode only: first compare level of the minimum merge
 M2    full mode only: second compare level; merged minima and owner flags loaded
@@ -405,6 +416,115 @@ the specification, and the specification's ``C + 10`` per iteration leaves two
 cycles of margin per pass. The reference codes need 12 cycles (``R = 1`` and
 ``W = 2`` at ``Z = 73``). The worst case is a code with a small ``Z`` and 72
 block columns, where both walks run over every column.
+
+Approximate second minimum
+--------------------------
+
+Every job runs with the exact check node described above or with an
+approximate one, chosen per job at the push. The approximate check node follows
+the probabilistic min-sum of "A Fully-Parallel LDPC Decoder Architecture Using
+Probabilistic Min-Sum Algorithm for High-Throughput Applications". It saves the
+power of the second-minimum search in the accumulators and takes the same
+cycles as the exact check node. A job on the exact check node decodes, and
+enables its clock gates, exactly as in release 1.0.
+
+An approximate pass accumulates only min1, idx, the sign product and the
+parity of each row. The second minimum is derived from the first as
+``min2' = min(min1 + d, M)``, with ``M = 2^(W-1) - 1`` and ``d`` the offset of
+the job's mode in the bank bound to the job.
+
+============ =====================================================================
+Unit         Work
+============ =====================================================================
+dj_jobq      resolves the check node at the push into ``approx`` of ``dj_job_t``
+             (check field 2, or 0 with the default bit of the bound bank), and
+             makes a reject job of check field 3
+dj_codetab   holds ``d_split``, ``d_full`` and the default bit of parameter index 4
+             for every bank and drives them on ``code_o``
+dj_sched     copies ``approx`` into the slot at admission and takes ``d`` there
+             like ``k`` (``d_full`` for a full-mode job, ``d_split`` otherwise),
+             then sends both in ``dj_issue_t`` with every column of every pass
+dj_part      carries ``approx``, the offset and the clamp threshold through the
+             pipeline with every column
+dj_cnu       leaves the min2 field alone in stage C and forms ``min2'`` in stage X
+dj_agen      unchanged
+dj_mexch     unchanged
+============ =====================================================================
+
+The check node travels with every column next to the slot and mode bits, so
+the two interleaved slots can run different check nodes and modes, and a pass
+of each can be in flight at once. The first column of an approximate pass loads
+the neutral accumulator as an exact pass does. dj_part forms the clamp
+threshold ``M - d`` at issue, or 0 when ``d`` is ``M`` or more, so that stage X
+needs no adder wider than a magnitude.
+
+Accumulator gates
+~~~~~~~~~~~~~~~~~
+
+The accumulators of each block row in dj_cnu have two clock gates.
+``u_min2_gate`` clocks the min2 field, ``LANES·(W - 1)`` flops, and
+``u_acc_gate`` clocks min1, idx, sign and parity. In an exact pass both are
+enabled together, in the same cycles as the single accumulator gate of release
+1.0, so the activity of an exact job is unchanged. In an approximate pass
+``u_min2_gate`` stays off. The β input of the min2 compare is then forced to
+zero and the select that moves min1 into min2 is held low, so neither the min2
+flops nor their compare logic toggle. Assertion ``min2_idle_in_approx`` checks
+that no ``u_min2_gate`` enable fires while stage C carries an approximate pass.
+The min2 field is stale after an approximate pass, so the assertion that the
+accumulators are ordered at the exchange (``accumulators_ordered_at_exchange``)
+applies to exact passes only.
+
+Partition ``p`` is enabled in column slot ``c`` when ``c·P + p < Nb``, so a
+pass makes exactly ``Nb`` column updates over all partitions, and each update
+enables the accumulator gates of the ``Mb`` used block rows. Nothing else that
+the activity counts depends on the check node. At 8 iterations without early
+termination the activity of an approximate frame is therefore that of an exact frame on the
+same code less
+
+``D = 8·Nb·Mb·LANES·(W - 1)``
+
+where ``LANES`` is the lane count of the build, because a row's gate clocks
+every lane whatever ``Z`` is. With early termination the two frames can run
+different numbers of iterations, and no such relation holds.
+
+Second minimum at the exchange
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At stage X an approximate pass replaces the accumulated min2 by ``min2'``.
+dj_cnu takes ``M`` when min1 is at or above the clamp threshold and
+``min1 + d`` otherwise. In split mode the row-state load of stage X writes
+``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary row
+state. In full mode each partition drives ``min2'`` to dj_mexch in place of its
+accumulated min2, and the merge is unchanged. The row's min2 is then the
+smaller of ``min2'`` of the owner and the min1 of every other partition.
+
+The accumulators keep the specification's rule for idx, so a magnitude replaces
+min1 only when it is strictly smaller. In an exact pass that rule cannot be
+seen, because a tie makes min1 equal min2. In an approximate pass with ``d > 0``
+the edge that idx names receives a larger message than its tied partner, so an
+update on less-or-equal would differ from the specification. A tie across partitions in
+full mode stays invisible, because the tied partition that is not the owner
+offers its min1 and the merged min2 then equals min1. The owner rule of the
+lowest-numbered partition therefore gives the same messages as the block-column
+order of the specification.
+
+Offsets
+~~~~~~~
+
+A commit does not check the offsets. Every value of the 5-bit fields gives a
+valid row state through the clamp, and a table that committed in release 1.0
+still commits.
+
+The code builder chooses ``d_split`` and ``d_full`` of every case at the case's
+``k`` and ``llr_shift``, with 4 partitions (2 for a code of fewer than 8 block
+columns), 5-bit messages and a limit of 8 with early termination. Starting at
+7 dB, Eb/N0 is lowered in steps of 0.25 dB until the exact decoder fails at
+least 3 of 100 frames. At that point 900 frames are decoded with the offsets 0,
+2, 4, 6, 8, 11 and 15 and then the two neighbours of the best one. The fewest
+frame errors win, then the fewest iterations, then the smaller offset. In split
+mode the best offsets lie at or just below ``M`` on every code but s8, so the
+estimate is nearly the constant ``M``. The chosen offsets are 14 in split mode
+on both reference codes, and 9 (2,048 bits) and 10 (5,256 bits) in full mode.
 
 Output packing
 --------------
@@ -967,88 +1087,3 @@ The strobes ``sq_push_o``, ``cq_pop_o`` and ``stats_clear_o`` are false paths fr
 ``tab_req_ready_i``, because a write waits for the table only when it targets
 TAB_DATA or TAB_COMMIT and those writes raise none of them. The reset
 exceptions above are the only others.
-
-Later work
-----------
-
-Features planned after release 1.0 are run-time choices, so a job that does not
-select them decodes exactly as described above.
-
-Approximate second minimum (planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The RTL of this check node is not built yet. The reference model implements it,
-and the code cases carry its offsets. It follows the probabilistic min-sum of
-"A Fully-Parallel LDPC Decoder Architecture Using Probabilistic Min-Sum
-Algorithm for High-Throughput Applications", and its purpose is lower power at
-unchanged throughput.
-
-An approximate pass accumulates only min1, idx, the sign product and the
-parity of each row. The second minimum is derived from the first as
-``min2' = min(min1 + d, M)``, with ``M = 2^(W-1) - 1`` and ``d`` the code
-slot's offset for the job's mode. In split mode the row-state load of stage X
-writes ``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary
-row state. In full mode each partition drives ``min2'`` to dj_mexch in place of
-its accumulated min2, and the merge is unchanged. The row's min2 is then the
-smaller of the smallest min1 of the other partitions and ``min(min1 + d, M)`` of
-the owner.
-
-The accumulators keep the specification's rule for idx, so a magnitude replaces
-min1 only when it is strictly smaller. In an exact pass that rule cannot be
-seen, because a tie makes min1 equal min2. In an approximate pass with ``d > 0``
-the edge that idx names receives a larger message than its tied partner, so an
-update on less-or-equal would differ from the model. A tie across partitions in
-full mode stays invisible, because the tied partition that is not the owner
-offers its min1 and the merged min2 then equals min1. The owner rule of the
-lowest-numbered partition therefore gives the same messages as the block-column
-order of the specification.
-
-The choice is made per job in descriptor bits 13:12, which are reserved in the
-present specification and written as zero by software. It is resolved at the
-push and fixed for the job like the mode.
-
-===== ==================================================
-Value Check node of the job
-===== ==================================================
-0     default of the code slot (parameter index 4, bit 16)
-1     exact
-2     approximate
-3     none, reject job
-===== ==================================================
-
-A flag for the choice travels with every pass through the pipeline next to the
-slot and mode bits, so the two interleaved slots can run different choices. The
-first column of an approximate pass loads the neutral accumulator as an exact
-pass does. The code slot holds the offsets and the default in parameter index
-4, which the present specification reserves. Indices 5 to 7 stay reserved.
-
-===== ===== ===============================================
-Index Bits  Field
-===== ===== ===============================================
-4     4:0   ``d_split``, offset of split mode, 0 to 31
-4     12:8  ``d_full``, offset of full mode, 0 to 31
-4     16    approximate check node by default
-===== ===== ===============================================
-
-A commit does not check the offsets. The adder is as wide as the field and its
-sum is clamped to ``M``, so every value gives a valid row state, and a table
-that commits today still commits.
-
-The code builder chooses ``d_split`` and ``d_full`` of every case at the case's
-``k`` and ``llr_shift``, with 4 partitions (2 for a code of fewer than 8 block
-columns), 5-bit messages and a limit of 8 with early termination. Starting at
-7 dB, Eb/N0 is lowered in steps of 0.25 dB until the exact decoder fails at
-least 3 of 100 frames. At that point 900 frames are decoded with the offsets 0,
-2, 4, 6, 8, 11 and 15 and then the two neighbours of the best one. The fewest
-frame errors win, then the fewest iterations, then the smaller offset. In split
-mode the best offsets lie at or just below ``M`` on every code but s8, so the
-estimate is nearly the constant ``M``. The chosen offsets are 14 in split mode
-on both reference codes, and 9 (2,048 bits) and 10 (5,256 bits) in full mode.
-
-The min2 field of the accumulators will have a clock gate of its own, of
-``LANES·(W - 1)`` flops per block row, which stays off while stage C carries an
-approximate pass. The inputs of its compare will be held then as well, so an
-approximate pass toggles neither the min2 flops nor their compare logic. The planned checks are an assertion in dj_cnu that this gate stays off in
-approximate passes, and an activity test at 8 fixed iterations in both modes
-that expects the approximate job's activity to be the exact job's less the min2
-gate bits of every accumulator update, computed from the code shape.
