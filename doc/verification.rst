@@ -25,7 +25,8 @@ code table         8 slots of two banks, every region as written, a written flag
                    bank number per slot
 ITER_LIMIT         reset value 8, writes of 0 refused
 job queue          jobs in push order, each bound at the push to its bank, limit, mode,
-                   early-termination and completion bits, or marked as a reject job
+                   check node, early-termination and completion bits, or marked as a
+                   reject job
 output list        jobs whose frame has been seen, in push order, until the testbench
                    reports that they left the decoded stream
 ================== ==========================================================================
@@ -48,7 +49,9 @@ column slot ``j div P``), so the split-mode minima are taken over exactly the
 columns of one row part. A 5,256-bit frame at 8 iterations takes about 20 ms.
 The same function runs with real-valued messages and ``S = k/8`` as the
 floating-point decoder of the accuracy measurement, with the same partitioning
-and schedule and without rounding or saturation.
+and schedule and without rounding or saturation. For a job on the approximate
+check node the function forms each part's min2 from its min1 and the offset of
+the job's mode, in fixed point only.
 
 Points of the specification on which the model had to choose are listed below.
 They are to be settled in the interface specification.
@@ -108,7 +111,8 @@ z80     80    24   6    475    5   1445  15      circulant of 80
 Each case is a JSON file in ``dv/tests/cases``. It holds the shifts, the
 positions F as ``[m, lane]``, the generator rows (row ``t`` as a 432-bit hex
 value whose bit ``j·6 + m`` is ``g(j,m)[t]``), the dense rows (per row and parity
-block column, the lanes as a hex value), the seed and the default slot fields.
+block column, the lanes as a hex value), the seed and the default slot fields,
+the offsets ``d_split`` and ``d_full`` of the approximate check node among them.
 Running ``python3 dv/model/dj_codes.py --out dv/tests/cases`` rebuilds the files
 identically.
 
@@ -152,8 +156,9 @@ Request                                      Reply
 ============================================ ==================================================
 
 The overrides of ``image`` are ``k_split``, ``k_full``, ``mode``, ``llr_shift``,
-``n_short``, ``q``, ``z``, ``nb``, ``mb`` and ``nfix``. They change the parameter
-words only, and the shifts, generator and dense rows are written for the case as
+``n_short``, ``q``, ``z``, ``nb``, ``mb``, ``nfix``, ``d_split``, ``d_full`` and
+``approx`` (the default bit of index 4). They change the parameter words
+only, and the shifts, generator and dense rows are written for the case as
 built. ``nllr`` is 64 times the beats between the TUSER beat and TLAST, so it
 includes the ignored lanes of the last beat. ``user`` is the 48-bit status word
 in the layout of TUSER. Any malformed request or internal failure is answered
@@ -192,6 +197,8 @@ These are checked on every job of every test.
 * Every SLVERR of a table write, commit or ITER_LIMIT write equals the model's
   answer for the same access, and the ERR_STATUS and TAB_STATUS bits follow from
   the same answers.
+* No ``u_min2_gate`` enable of dj_cnu fires while stage C carries an approximate
+  pass (assertion ``min2_idle_in_approx``).
 
 Hard-decision monitor
 ---------------------
@@ -294,11 +301,29 @@ et_limit             frames that the model passes at exactly iteration 8 with ea
                      one that it passes at iteration 7 at limit 12
 full_mode            one code in both modes                                              R11, R12
 throughput           cycles per 2,048-bit frame at 8 fixed iterations in split mode,     targets, R16
-                     output always ready, at most 72 on builds of four partitions
+                     output always ready, at most 72 on builds of four partitions, with
+                     the exact and with the approximate check node
 throughput_full      the same in full min-sum mode                                       targets, R6
 throughput_long      cycles per 5,256-bit frame at 8 fixed iterations in split mode,     targets
-                     at most 160 on builds of four partitions, skipped below 73 lanes
+                     at most 160 on builds of four partitions, skipped below 73 lanes,
+                     with the exact and with the approximate check node
 activity             enables per frame with early termination against 8 iterations       targets
+activity_approx      the same frames with the exact and the approximate check node at    targets, A2
+                     8 fixed iterations in both modes, whose activity must differ by
+                     exactly ``D`` (see the microarchitecture, section Approximate
+                     second minimum), then with early termination, where both figures
+                     are reported
+approx_interleave    the two decoding slots on different check nodes and modes at once,  approximate
+                     with early termination and a partner that ends at iteration 1,
+                     then a random mix of check values
+approx_offsets       offsets ``d = 0``, ``d = M`` and ``d`` above ``M``, each accepted   A3
+                     by the commit and clamped. Check value 3 rejected in order among
+                     valid jobs. A commit that changes the slot's default and offsets
+                     while jobs on the old bank are in flight
+approx_ties          LLRs that make the two smallest magnitudes of a row tie inside one  A4
+                     partition and across partitions, in split and full min-sum mode
+approx_reset         reset with approximate jobs queued                                  reset
+approx_random        long random traffic with random check values                        model match
 stats                statistics counters against the model's results                     statistics
 enc_idle             encoder enables counted while encoding, none while idle             activity
 enc_codes            two codewords on every project code that loads on the build and on  encoder
@@ -331,7 +356,7 @@ enc_list_ends        codes built by the testbench with ``|F| = 0`` (``Mb = 1``, 
                      ``Nb = 72`` at ``Z = L``) and ``|F| = 8`` (``Mb = 2``, the list in
                      shuffled order over both parity columns), then the same shapes at
                      ``Z = L - 8`` with random data in every table location that the
-                     code does not use, the reserved parameter words left zero. The
+                     code does not use, parameter words 4 to 7 left zero. The
                      unpunctured codewords are decoded noiseless in both modes
 enc_short_punct      the largest ``n_short`` at ``q = 0`` and at ``q = Z - 1``,          puncturing
                      ``q = Z - 1`` alone, ``n_short`` ending on a column boundary and,
@@ -455,11 +480,14 @@ spec_reset           reset after traffic with entries queued and errors, enables
                      and TAB_ADDR set, irq at the assertion, every register after it,
                      pushes on slots loaded before it, a first TAB_DATA write without
                      TAB_ADDR
-spec_llr             LLR frames and a stray beat offered before their push, frames with  corner case
-                     TUSER high on every beat, descriptors with bits 15:12 set
-spec_tab_bits        parameter and shift words with their unused bits set and random     table
-                     words at indices 4 to 7, then jobs and encoder codewords on them,
-                     and shift writes of L, 127 and L - 1
+spec_llr             LLR frames and a stray beat offered before their push, frames with  corner case, A3
+                     TUSER high on every beat, descriptors with every value of bits
+                     13:12, which are honoured, and with bits 15:14 set, which are
+                     ignored
+spec_tab_bits        parameter and shift words with their unused bits set, index 4 with  table, A3
+                     its fields honoured and its other bits set, random words at
+                     indices 5 to 7, then jobs and encoder codewords on them, and shift
+                     writes of L, 127 and L - 1
 spec_axi_order       40 writes back to back with the write response held 0 to 7 cycles   registers
                      and W up to 3 cycles after AW
 soak                 decoder jobs on five slots in both modes with random limits and     soak
@@ -548,11 +576,14 @@ ship  1    every test but the ones that run on p2 only: soak, spec_axi_map,
            spec_stats_clear, enc_length_flag, enc_list_ends, enc_short_punct,
            enc_shared_slot and enc_stall_beats
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
-           tab_written, tab_banks, tab_landing and the tests that run on p2 only
-z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes
-           and enc_length
-m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full and enc_codes
-m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued and enc_codes
+           tab_written, tab_banks, tab_landing, approx_interleave, approx_offsets,
+           approx_ties, approx_reset, approx_random and the tests that run on p2 only
+z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes,
+           enc_length, approx_interleave and approx_random
+m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full, enc_codes,
+           approx_ties and approx_offsets
+m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued, enc_codes,
+           approx_ties and approx_offsets
 ===== ==== ==========================================================================
 
 A test in the known-failing list of the testbench makefile runs and
@@ -772,6 +803,13 @@ Each run ends with one line that counts the rows of every verdict. The README,
 section Measured results, gives the check totals of the latest CI run, in which
 every killed row is a passed check and every surviving row a failed one.
 
+Release 1.1 adds rows drawn by ``dv/mutants/draw.sh`` from the lines that the
+approximate second minimum changed, half of them in control units, each naming
+the test that must catch it. The approximate check node makes the strict
+compare of min1 in the dj_cnu accumulators observable on ties, so the rows on
+the compare lines of dj_cnu are examined again against the tie rule, with
+``approx_ties`` as the test for a fault that only a tie shows.
+
 When the code-table request was registered, M02 followed its line from the
 default of ``tab_req_ready_o`` to the default of ``req_answer``, which loads the
 ready flop. It was run on its own on the p2 build, with seeds 1 and 2, both in a
@@ -850,6 +888,17 @@ and pass must equal the syndrome check of the delivered bits. The script also
 checks the requantization against its formula for every input, the hex
 conventions, the encoder and noiseless decoding of every case, the table and job
 rules, and one end-to-end exchange with the server.
+
+For the approximate check node the script compares the row state of the
+vectorized decoder with that of the edge-by-edge decoder on hand-written rows
+and 300 random rows of small magnitudes, at ``W`` of 4 to 6 and offsets from 0
+to 31, with ties inside one partition and across partitions, in both modes. It
+decodes noisy frames of small LLR magnitude, where minima tie in many row parts,
+on the s8, s4 and c1920 cases with offsets 0, 2, ``M`` and ``M + 9`` in both
+modes, and compares them in the same way. Through the model's block it commits
+a table with ``d_full`` above ``M``, pushes jobs with every check value in both
+modes and checks that the fourth value gives reject jobs in push order, and that
+the slot's default is exact once the default bit is clear.
 
 Split-Row mode treats a punctured bit, whose channel value is zero, as a
 positive sign in the other partitions, which send their own larger minima back.
@@ -962,6 +1011,16 @@ values as their defaults (``k_split`` 2, ``k_full`` 5, ``llr_shift`` 2), so a
 testbench demodulator that reproduces this quantization sends ``2y/σ²`` in
 steps of 1/8. The figures come from one run of 51 minutes on a shared machine
 with other jobs running, above the 30 minutes planned for it.
+
+``make accuracy`` also decodes each code and mode with the approximate check node,
+at the ``k``, ``d`` and ``llr_shift`` of the code case, from the Eb/N0 of the
+fixed-point sweep. A second table gives the approximate decoder's Eb/N0 at a
+frame error rate of 1e-3, its gap to the floating-point decoder of the same mode
+and its loss to the exact fixed-point decoder. The approximate decoder is held
+to the same 0.25 dB of the floating-point decoder as the exact one, and the
+target fails when a row of either table misses it. ``--exact-only`` leaves the
+approximate table out. Its figures are given in the README, section Measured
+results.
 
 Gate-level checks
 -----------------
