@@ -155,13 +155,13 @@ issues does not pass yet.
        The RTL is unchanged.
      - ``tab_commit_bind``
 
-Approximate second minimum (planned)
-------------------------------------
+Approximate second minimum
+--------------------------
 
-One reviewer worked through the plan of the approximate check node (see the
-microarchitecture's later work) with the requirements. The RTL is not built
-yet, so the tests named for it below do not exist yet. The model, its self-test
-and the accuracy sweep do.
+One reviewer worked through the plan of the approximate check node of release
+1.1 with the requirements (see the microarchitecture, section Approximate
+second minimum). The RTL of the check node is built, and each row names the
+tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -188,20 +188,21 @@ and the accuracy sweep do.
        test, and a comparison with early termination mixes iteration counts
        into the figure.
      - serious
-     - An assertion that no min2 accumulator enable fires in an approximate
-       pass, and an activity test at 8 fixed iterations that expects exactly
-       the min2 bits fewer, computed from the code shape.
-     - planned: the assertion in every test, the activity test in both modes
+     - The min2 field has a clock gate of its own, off in approximate passes.
+       An assertion checks that it never fires in such a pass, and an activity
+       test at 8 fixed iterations expects exactly the min2 gate bits fewer,
+       computed from the code shape.
+     - assertion ``min2_idle_in_approx`` in every test, ``activity_approx`` in
+       both modes
    * - A3
-     - A commit check on ``d`` refuses tables that hosts commit today, since
-       index 4 is ignored now. Descriptor bits 13:12 of 3 turn a job that is
-       valid today into a reject job.
+     - A commit check on ``d`` refuses tables that hosts committed in release
+       1.0, where index 4 was ignored. Descriptor bits 13:12 of 3 turn a job
+       that was valid in release 1.0 into a reject job.
      - minor
      - No commit check on ``d``, because the clamp to ``M`` covers every value.
-       The specification will record the descriptor field as a change of
-       reserved bits when the RTL is built.
-     - model self-test (commit with ``d`` above ``M``, fourth value rejected in
-       order); planned: the same at the top level
+       The specification records the descriptor field as a change of bits that
+       release 1.0 reserved, which its software writes as zero.
+     - ``approx_offsets``, ``spec_llr``, ``spec_tab_bits``, model self-test
    * - A4
      - Two smallest magnitudes tie in one row part. The exact min2 then equals
        min1, so the idx rule was never visible, but ``min1 + d`` differs from
@@ -210,6 +211,5 @@ and the accuracy sweep do.
      - minor
      - The accumulators keep the specification's idx rule, which is now
        observable.
-     - model self-test (ties inside and across partitions, split and full);
-       planned: directed approximate ties at the top level and a new look at
-       the compare-line mutants of dj_cnu
+     - ``approx_ties``, the dj_cnu compare-line mutants examined again, model
+       self-test
