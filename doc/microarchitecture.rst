@@ -444,7 +444,7 @@ dj_codetab   holds ``d_split``, ``d_full`` and the default bit of parameter inde
 dj_sched     copies ``approx`` into the slot at admission and takes ``d`` there
              like ``k`` (``d_full`` for a full-mode job, ``d_split`` otherwise),
              then sends both in ``dj_issue_t`` with every column of every pass
-dj_part      carries ``approx``, the offset and the clamp threshold through the
+dj_part      carries ``approx`` and the offset, limited to ``M``, through the
              pipeline with every column
 dj_cnu       leaves the min2 field alone in stage C and forms ``min2'`` in stage X
 dj_agen      unchanged
@@ -454,9 +454,9 @@ dj_mexch     unchanged
 The check node travels with every column next to the slot and mode bits, so
 the two interleaved slots can run different check nodes and modes, and a pass
 of each can be in flight at once. The first column of an approximate pass loads
-the neutral accumulator as an exact pass does. dj_part forms the clamp
-threshold ``M - d`` at issue, or 0 when ``d`` is ``M`` or more, so that stage X
-needs no adder wider than a magnitude.
+the neutral accumulator as an exact pass does. dj_part limits the offset to
+``M`` at issue, so that the offset in the pass context is a magnitude and stage X
+needs only a magnitude-wide adder with its carry.
 
 Accumulator gates
 ~~~~~~~~~~~~~~~~~
@@ -491,8 +491,9 @@ Second minimum at the exchange
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At stage X an approximate pass replaces the accumulated min2 by ``min2'``.
-dj_cnu takes ``M`` when min1 is at or above the clamp threshold and
-``min1 + d`` otherwise. In split mode the row-state load of stage X writes
+dj_cnu adds the limited offset to min1 and takes ``M`` when the sum carries
+out of the magnitude width. Because both terms are at most ``M = 2^(W-1) - 1``, a
+carry means a sum above ``M``, and a sum without carry is at most ``M``. In split mode the row-state load of stage X writes
 ``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary row
 state. In full mode each partition drives ``min2'`` to dj_mexch in place of its
 accumulated min2, and the merge is unchanged. The row's min2 is then the
