@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draw one-line faults: draw.sh CONTROL_COUNT DATAPATH_COUNT DEFAULT_TEST FILE...
 # Appends the drawn rows to mutants.tsv; a line already in the table (same file and text) is never
-# drawn again, and rows already in the table are left as they are.
+# drawn again, and rows already in the table are left as they are. With DRAW_SINCE set to a commit,
+# only lines added or changed since that commit are drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 control_count=$1
@@ -22,6 +23,20 @@ pool=$(mktemp)
 taken=$(mktemp)
 trap 'rm -f "$pool" "$taken"' EXIT
 python3 dv/mutants/candidates.py "$@" | sort -t $'\t' -k1,1 -k2,2n > "$pool"
+
+if [ -n "${DRAW_SINCE:-}" ]; then
+  changed=$(mktemp)
+  for file in "$@"; do
+    git diff -U0 "$DRAW_SINCE" -- "$file" \
+      | awk -v file="$file" '/^@@/ { split($3, range, ","); first = substr(range[1], 2)
+                                     count = (range[2] == "") ? 1 : range[2]
+                                     for (n = 0; n < count; n++) print file "\t" first + n }'
+  done > "$changed"
+  awk -F'\t' -v changed="$changed" 'BEGIN { while ((getline row < changed) > 0) keep[row] = 1 }
+                                     ($1 "\t" $2) in keep' "$pool" > "$pool.since"
+  mv "$pool.since" "$pool"
+  rm -f "$changed"
+fi
 awk '!/^(#|id\t)/' "$table" | cut -f4,7 | sort > "$taken"
 
 # ids continue from the highest one, so that a row that left the table never lends its id
