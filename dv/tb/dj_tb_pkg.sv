@@ -1291,6 +1291,7 @@ package dj_tb_pkg;
   `include "dj_tb_soak_tests.svh"
   `include "dj_tb_probe_tests.svh"
   `include "dj_tb_probe_enc_tests.svh"
+  `include "dj_tb_approx_tests.svh"
   `include "dj_tb_tests.svh"
 
 endpackage

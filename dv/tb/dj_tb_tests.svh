@@ -96,6 +96,8 @@ class dj_tests;
       dj_probe_tests::start(env, name);
       "enc_length_flag", "enc_list_ends", "enc_short_punct", "enc_shared_slot", "enc_stall_beats":
       dj_probe_enc_tests::start(env, enc_tests, name);
+      "approx_interleave", "approx_offsets", "approx_ties", "approx_reset", "approx_random":
+      dj_approx_tests::start(env, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask

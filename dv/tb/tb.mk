@@ -9,7 +9,8 @@ TB_SOURCES := $(TB_DIR)/dj_tb.vlt $(TB_DIR)/dj_tb_if.sv $(TB_DIR)/dj_tb_pkg.sv $
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_DIR)/dj_tb_enc.svh \
   $(TB_DIR)/dj_tb_enc_tests.svh $(TB_DIR)/dj_tb_tab_tests.svh $(TB_DIR)/dj_tb_landing_tests.svh \
   $(TB_DIR)/dj_tb_edge_tests.svh $(TB_DIR)/dj_tb_spec_tests.svh $(TB_DIR)/dj_tb_soak_tests.svh \
-  $(TB_DIR)/dj_tb_probe_tests.svh $(TB_DIR)/dj_tb_probe_enc_tests.svh dv/formal/dj_fv_tabwait_ports.svh \
+  $(TB_DIR)/dj_tb_probe_tests.svh $(TB_DIR)/dj_tb_probe_enc_tests.svh $(TB_DIR)/dj_tb_approx_tests.svh \
+  dv/formal/dj_fv_tabwait_ports.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
@@ -39,17 +40,22 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
   enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray enc_reset \
   enc_reset_first enc_reset_out enc_throughput stats_sat r13 tab_traffic_enc tab_traffic_dec \
   tab_commit_bind tab_written tab_banks tab_landing edge_sq edge_cq edge_err edge_bank edge_stats \
-  spec_regs spec_irq spec_reset spec_llr spec_tab_bits spec_axi_order
+  spec_regs spec_irq spec_reset spec_llr spec_tab_bits spec_axi_order approx_interleave approx_offsets \
+  approx_ties approx_reset approx_random
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
   small_code z_codes b2b out_stall out_stall_full reset_queued
+TB_APPROX_TESTS := approx_interleave approx_offsets approx_ties approx_reset approx_random
 TB_P2_ONLY_TESTS := spec_axi_map spec_axi_hold spec_stream_len spec_stream_cq spec_iter_edges \
   spec_stats_clear soak enc_length_flag enc_list_ends enc_short_punct enc_shared_slot enc_stall_beats
 TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
   $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks \
-    tab_landing $(TB_P2_ONLY_TESTS),p2/$(t)/2) \
-  $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length,z64/$(t)/3) \
-  $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes,m4/$(t)/3) \
-  $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes,m6/$(t)/3)
+    tab_landing $(TB_P2_ONLY_TESTS) $(TB_APPROX_TESTS),p2/$(t)/2) \
+  $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length \
+    approx_interleave approx_random,z64/$(t)/3) \
+  $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes approx_ties \
+    approx_offsets,m4/$(t)/3) \
+  $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes approx_ties \
+    approx_offsets,m6/$(t)/3)
 
 # every test on every build and seeds 1 to 3, outside CI
 TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS) $(TB_P2_ONLY_TESTS), \
