@@ -378,10 +378,10 @@ class dj_approx_tests;
     need(1, 1, 4);
 
     // both partners noisy, each frame under both check nodes
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 6; n++) begin
       int slot;
       slot = n % 2;
-      twins(slot, 12, (n / 2) + 1, 1, env.encoded_frame(slot, 3.5));
+      twins(slot, 12, (n / 3) + 1, 1, env.encoded_frame(slot, 3.0));
     end
     finish();
     need_apart(0, 1);
@@ -416,7 +416,7 @@ class dj_approx_tests;
       end
       load(0, env.case_short, round % 2, d_split, d_full);
       for (int n = 0; n < 4; n++) begin
-        twins(0, urange(4, 10), (n % 2) + 1, chance(50), env.encoded_frame(0, 3.5 + 0.5 * n),
+        twins(0, urange(4, 10), (n % 2) + 1, chance(50), env.encoded_frame(0, 3.0 + 0.25 * n),
               chance(50));
       end
       env.job_with_frame(env.desc(0, 8, 0, 1, 1, -1, check_for(0, 1)), env.encoded_frame(0, 4.0));
@@ -563,7 +563,7 @@ class dj_approx_tests;
     // index 4 unwritten since reset acts as zero: exact by default, offsets 0
     load_without_word4(0, env.case_short);
     for (int n = 0; n < 4; n++) begin
-      twins(0, 8, (n % 2) + 1, 1, env.encoded_frame(0, 3.5 + 0.5 * n));
+      twins(0, 8, (n % 2) + 1, 1, env.encoded_frame(0, 3.0 + 0.25 * n));
     end
     env.job_with_frame(env.desc(0, 8, 1, 1, 0, -1, 0), env.encoded_frame(0, 4.0));
     env.job_with_frame(env.desc(0, 8, 2, 1, 0, -1, 0), env.encoded_frame(0, 4.0));
