@@ -527,13 +527,12 @@ class dj_spec_tests;
     frame_done = 1;
   endtask
 
-  // The model reads bits 13:12 for the planned approximate check node, which the specification
-  // reserves, so it is told the descriptor without bits 15:12.
-  task automatic push_reserved(logic [31:0] descriptor, logic [3:0] reserved);
+  // the model is told the descriptor without bits 15:14
+  task automatic push_reserved(logic [31:0] descriptor, logic [1:0] reserved);
     dj_axil_resp_e resp;
     dj_job job;
-    host.write(REG_SQ_PUSH, descriptor | {16'h0, reserved, 12'h0}, resp);
-    if (resp != RESP_OKAY) tb_fail($sformatf("push with reserved bits 0x%01x: %s", reserved, resp.name()));
+    host.write(REG_SQ_PUSH, descriptor | {16'h0, reserved, 14'h0}, resp);
+    if (resp != RESP_OKAY) tb_fail($sformatf("push with reserved bits %0d: %s", reserved, resp.name()));
     job = new();
     job.desc = descriptor;
     job.slot = int'(descriptor[2:0]);
@@ -543,10 +542,14 @@ class dj_spec_tests;
     sb.job_pushed(job);
   endtask
 
-  // LLR frames offered before their push, TUSER high on every beat, reserved descriptor bits
+  // LLR frames offered before their push, TUSER high on every beat, reserved and check-node
+  // descriptor bits
   task automatic t_llr();
     dj_code_info code;
-    logic [3:0] reserved[$];
+    logic [1:0] reserved[$];
+    logic [1:0] checks[$];
+    int unsigned rejects_before;
+    int unsigned rejects_wanted;
     env.load_code(0, env.case_short);
     code = env.code_of(0);
     env.job_with_frame(env.desc(0, 4, 0, 1, 0), env.encoded_frame(0, 5.0));
@@ -607,28 +610,40 @@ class dj_spec_tests;
     env.expect_err_bit(ERR_LLR_LEN, 0, "frames with TUSER high on every beat");
     env.expect_err_bit(ERR_LLR_STRAY, 0, "frames with TUSER high on every beat");
 
-    // descriptor bits 15:12 are ignored
-    reserved = '{4'h1, 4'h2, 4'h3, 4'h4, 4'h8, 4'hc, 4'hf, 4'h3, 4'h2, 4'hf};
+    // descriptor bits 15:14 are ignored, bits 13:12 choose the check node and 3 is a reject job
+    for (int n = 0; n < 16; n++) begin
+      reserved.push_back(2'(n));
+      checks.push_back(2'(n + n / 4));
+    end
+    rejects_before = sb.rejects;
+    rejects_wanted = 0;
+    env.clear_err();
     env.cq.enabled = 1;
     sb.cpl_drained = 1;
     env.sink.set_mode(SINK_RANDOM);
     foreach (reserved[n]) begin
-      push_reserved(env.desc(0, (n % 3 == 0) ? 0 : int'(urange(2, 10)), n % 3, n % 2 == 1, n % 4 != 1),
-                    reserved[n]);
+      push_reserved(env.desc(0, (n % 3 == 0) ? 0 : int'(urange(2, 10)), n % 3, n % 2 == 1, n % 4 != 1,
+                             -1, int'(checks[n])), reserved[n]);
       env.send(env.encoded_frame(0, 3.0 + 0.5 * real'(n % 5)));
+      if (checks[n] == 2'd3) rejects_wanted++;
     end
     env.wait_done();
     env.cq.enabled = 0;
     env.wait_cycles(60);
     env.drain_cq();
-    if (sb.rejects != 0) tb_fail("a job with reserved descriptor bits set was rejected");
+    if (sb.rejects - rejects_before != rejects_wanted) begin
+      tb_fail($sformatf("%0d reject jobs among %0d pushes, %0d had check node 3", sb.rejects - rejects_before,
+                        reserved.size(), rejects_wanted));
+    end
+    env.expect_err_bit(ERR_REJECT, 1, "pushes with check node 3");
+    env.clear_err();
     env.sink.set_mode(SINK_ALWAYS);
     env.check_idle();
   endtask
 
-  // Unused bits of the parameter and shift words, and every bit of the reserved indices 4 to 7,
-  // are written as random ones. The model gets the clean image, because it reads index 4 for the
-  // planned approximate check node.
+  // Unused bits of the parameter and shift words, and every bit of the reserved indices 5 to 7,
+  // are written as random ones, and the model gets the clean image. Index 4 holds random offsets
+  // and the approximate default of the slot, and the model is told the word as written.
   task automatic t_tab_bits();
     tab_word_t clean[$];
     tab_word_t written[$];
@@ -656,12 +671,20 @@ class dj_spec_tests;
             1: unused = 32'hffff_8e00;
             2: unused = 32'hff80_e000;
             3: unused = 32'hffff_fff0;
-            4, 5, 6, 7: unused = 32'hffff_ffff;
+            4: unused = 32'hfffe_e0e0;
+            5, 6, 7: unused = 32'hffff_ffff;
             default: unused = 32'hffff_f880;
           endcase
         end
         word.data = (word.data & ~unused) | (tb_random() & unused);
-        if (word.region == 0 && word.index == 4) word.data[16] = 1'b1;
+
+        // slot 1 decodes approximately by default, slot 3 exactly
+        if (word.region == 0 && word.index == 4) begin
+          word.data[4:0] = 5'(tb_random());
+          word.data[12:8] = 5'(tb_random());
+          word.data[16] = (n == 0);
+          clean[w] = word;
+        end
         written.push_back(word);
       end
 
@@ -688,12 +711,13 @@ class dj_spec_tests;
                        '1, "TAB_ADDR after the unused parameter words");
     end
 
-    // decoded and encoded against the model's clean banks
+    // decoded and encoded against the model's banks, the later jobs with every check-node choice
     env.sink.set_mode(SINK_RANDOM);
     for (int n = 0; n < 12; n++) begin
       slot = (n % 2 == 0) ? 1 : 3;
       env.throttle(6);
-      env.job_with_frame(env.desc(slot, (n < 4) ? 0 : int'(urange(2, 10)), (n / 2) % 3, n % 3 != 2),
+      env.job_with_frame(env.desc(slot, (n < 4) ? 0 : int'(urange(2, 10)), (n / 2) % 3, n % 3 != 2, 0,
+                                  -1, (n < 6) ? 0 : (n / 2) % 3),
                          env.encoded_frame(slot, (n < 2) ? 0.0 : 2.0 + 0.5 * real'(n % 6), n < 2));
       void'(enc_env.send_new(slot, 0));
     end

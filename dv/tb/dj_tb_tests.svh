@@ -81,6 +81,7 @@ class dj_tests;
       "throughput_full": t_throughput(1);
       "throughput_long": t_throughput_long();
       "activity": t_activity();
+      "activity_approx": t_activity_approx();
       "full_mode": t_full_mode();
       "stats_sat": t_stats_sat();
       "r13": t_r13();
@@ -1578,14 +1579,14 @@ class dj_tests;
   endtask
 
   // steady-state cycles per frame, 8 fixed iterations, no backpressure
-  task automatic measure_rate(int slot, int mode, int count, output real rate);
+  task automatic measure_rate(int slot, int mode, int count, output real rate, input int check = 0);
     longint unsigned first;
     longint unsigned last;
     int start;
     start = sb.first_beat_cycles.size();
     for (int n = 0; n < count; n++) begin
       env.throttle(30);
-      env.job_with_frame(env.desc(slot, 8, mode, 0, 0), env.encoded_frame(slot, 3.0));
+      env.job_with_frame(env.desc(slot, 8, mode, 0, 0, -1, check), env.encoded_frame(slot, 3.0));
     end
     env.wait_done();
     first = sb.first_beat_cycles[start+4];
@@ -1595,26 +1596,50 @@ class dj_tests;
 
   task automatic t_throughput(bit full);
     real rate;
+    real approx_rate;
+    string target;
+    string mode_name;
+
+    // a string from a conditional operator is padded to the longer operand
+    mode_name = "split";
+    if (full) mode_name = "full";
     env.load_code(0, env.case_short);
     measure_rate(0, full ? 2 : 1, 40, rate);
-    $display("METRIC cycles_per_frame_2048_%s %.2f %s", full ? "full" : "split", rate,
-             parts() == 4 ? "limit 72" : $sformatf("no target at %0d partitions", parts()));
+    target = parts() == 4 ? "limit 72" : $sformatf("no target at %0d partitions", parts());
+    $display("METRIC cycles_per_frame_2048_%s %.2f %s", mode_name, rate, target);
+
+    // the same measurement with the approximate check node
+    measure_rate(0, full ? 2 : 1, 40, approx_rate, 2);
+    $display("METRIC cycles_per_frame_2048_%s_approx %.2f %s", mode_name, approx_rate, target);
+
     // the targets are stated for 4 partitions, where a pass of this code is 8 cycles
     if (parts() == 4 && rate > 72.0) tb_fail($sformatf("%.2f cycles per 2,048-bit frame, target 72", rate));
+    if (parts() == 4 && approx_rate > 72.0) begin
+      tb_fail($sformatf("%.2f cycles per 2,048-bit frame with the approximate check node, target 72",
+                        approx_rate));
+    end
     env.check_idle();
   endtask
 
   task automatic t_throughput_long();
     real rate;
+    real approx_rate;
+    string target;
     if (!long_code_fits()) begin
       tb_skip($sformatf("the 5,256-bit code needs 73 lanes, the build has %0d", env.cfg.lanes));
       return;
     end
     env.load_code(1, env.case_long);
     measure_rate(1, 1, 24, rate);
-    $display("METRIC cycles_per_frame_5256_split %.2f %s", rate,
-             parts() == 4 ? "limit 160" : $sformatf("no target at %0d partitions", parts()));
+    target = parts() == 4 ? "limit 160" : $sformatf("no target at %0d partitions", parts());
+    $display("METRIC cycles_per_frame_5256_split %.2f %s", rate, target);
+    measure_rate(1, 1, 24, approx_rate, 2);
+    $display("METRIC cycles_per_frame_5256_split_approx %.2f %s", approx_rate, target);
     if (parts() == 4 && rate > 160.0) tb_fail($sformatf("%.2f cycles per 5,256-bit frame, target 160", rate));
+    if (parts() == 4 && approx_rate > 160.0) begin
+      tb_fail($sformatf("%.2f cycles per 5,256-bit frame with the approximate check node, target 160",
+                        approx_rate));
+    end
     env.check_idle();
   endtask
 
@@ -1658,6 +1683,149 @@ class dj_tests;
       tb_fail($sformatf("model averages %.2f iterations at %.1f dB, more than 3", early_iters, snr));
     end
     if (ratio > 0.45) tb_fail($sformatf("activity ratio %.3f, target 0.45", ratio));
+    env.check_idle();
+  endtask
+
+  function dj_frame copy_frame(dj_frame frame);
+    dj_frame copy;
+    copy = new();
+    copy.llr = frame.llr;
+    copy.kind = frame.kind;
+    copy.noiseless = frame.noiseless;
+    copy.have_codeword = frame.have_codeword;
+    copy.info = frame.info;
+    copy.tx = frame.tx;
+    copy.all_zero = frame.all_zero;
+    return copy;
+  endfunction
+
+  // The generator is set to the same state before every run, so host delays and the padding of
+  // the last beat repeat, and two runs of the same frames differ only in the check node.
+  task automatic activity_window(int slot, int mode, bit et, int checks[$], dj_frame frames[$],
+                                 longint unsigned state, output longint total,
+                                 output real mean_iters);
+    longint start;
+    int unsigned iters_before;
+    int unsigned decoded_before;
+    random_state = state;
+    env.wait_cycles(10);
+    start = dj_act_total();
+    iters_before = sb.iteration_sum;
+    decoded_before = sb.decoded;
+    foreach (frames[n]) begin
+      env.throttle(30);
+      env.job_with_frame(env.desc(slot, 8, mode, et, 0, -1, checks[n%checks.size()]),
+                         copy_frame(frames[n]));
+    end
+    env.wait_done();
+    env.wait_cycles(10);
+    total = dj_act_total() - start;
+    mean_iters = real'(sb.iteration_sum - iters_before) / real'(sb.decoded - decoded_before);
+  endtask
+
+  // Every accumulator update of an approximate pass leaves the min2 gate of each used block row
+  // off, which is LANES * (W - 1) bits. A pass makes Nb updates over all partitions.
+  function longint min2_bits_per_frame(dj_code_info code);
+    return 64'(8 * code.nb * code.mb) * 64'(env.cfg.lanes) * 64'(env.cfg.msg_w - 1);
+  endfunction
+
+  task automatic activity_fixed(int slot, int mode, int count);
+    dj_code_info code;
+    dj_frame frames[$];
+    real snrs[4] = '{7.5, 2.5, 4.0, 5.5};
+    longint unsigned state;
+    longint saving;
+    longint exact;
+    longint approx;
+    longint repeated;
+    longint mixed;
+    real iters;
+    string what;
+    int approx_jobs;
+    string mode_name;
+    code = env.code_of(slot);
+    approx_jobs = (count + 1) / 2;
+    saving = min2_bits_per_frame(code);
+    mode_name = "split";
+    if (mode == 2) mode_name = "full";
+    what = $sformatf("%s %s mode", code.case_name, mode_name);
+    for (int n = 0; n < count; n++) frames.push_back(env.encoded_frame(slot, snrs[n%4]));
+    state = random_state;
+
+    // each frame alone
+    foreach (frames[n]) begin
+      activity_window(slot, mode, 0, '{1}, '{frames[n]}, state, exact, iters);
+      activity_window(slot, mode, 0, '{2}, '{frames[n]}, state, approx, iters);
+      if (exact - approx != saving) begin
+        tb_fail($sformatf({"%s, frame %0d (%s): activity %0d exact, %0d approximate, ",
+                           "difference %0d, expected D = %0d"}, what, n, frames[n].kind, exact,
+                          approx, exact - approx, saving));
+      end
+    end
+
+    // back to back, then with both choices in the two decoding slots at once
+    activity_window(slot, mode, 0, '{1}, frames, state, exact, iters);
+    activity_window(slot, mode, 0, '{2}, frames, state, approx, iters);
+    activity_window(slot, mode, 0, '{1}, frames, state, repeated, iters);
+    activity_window(slot, mode, 0, '{2, 1}, frames, state, mixed, iters);
+    $display("METRIC activity_approx_fixed8 %s %s per_frame exact %.0f approx %.0f difference %.0f D %0d",
+             code.case_name, mode_name, real'(exact) / real'(count),
+             real'(approx) / real'(count), real'(exact - approx) / real'(count), saving);
+    if (repeated != exact) begin
+      tb_fail($sformatf("%s: %0d frames exact gave activity %0d, then %0d on a second run", what,
+                        count, exact, repeated));
+    end
+    if (exact - approx != 64'(count) * saving) begin
+      tb_fail($sformatf({"%s, %0d frames back to back: activity %0d exact, %0d approximate, ",
+                         "%.1f per frame fewer, expected D = %0d"}, what, count, exact, approx,
+                        real'(exact - approx) / real'(count), saving));
+    end
+    if (exact - mixed != longint'(approx_jobs) * saving) begin
+      tb_fail($sformatf({"%s, %0d frames alternating approximate and exact: activity %0d, ",
+                         "all exact %0d, difference %0d, expected %0d"}, what, count, mixed,
+                        exact, exact - mixed, longint'(approx_jobs) * saving));
+    end
+  endtask
+
+  task automatic t_activity_approx();
+    string cases[$];
+    dj_frame frames[$];
+    longint unsigned state;
+    longint exact;
+    longint approx;
+    longint idle_start;
+    real exact_iters;
+    real approx_iters;
+    real snr;
+    snr = 7.5;
+    void'($value$plusargs("ACT_SNR=%f", snr));
+    cases.push_back(env.case_short);
+    if (long_code_fits()) cases.push_back(env.case_long);
+    foreach (cases[slot]) env.load_code(slot, cases[slot]);
+
+    // 8 fixed iterations
+    foreach (cases[slot]) begin
+      activity_fixed(slot, 1, 4);
+      activity_fixed(slot, 2, 4);
+    end
+
+    // no enable while idle after approximate jobs
+    env.wait_cycles(10);
+    idle_start = dj_act_total();
+    env.wait_cycles(200);
+    if (dj_act_total() != idle_start) begin
+      tb_fail($sformatf("%0d enable bits in 200 idle cycles after approximate jobs",
+                        dj_act_total() - idle_start));
+    end
+
+    // early termination at the SNR of the activity test
+    for (int n = 0; n < 16; n++) frames.push_back(env.encoded_frame(0, snr));
+    state = random_state;
+    activity_window(0, 0, 1, '{1}, frames, state, exact, exact_iters);
+    activity_window(0, 0, 1, '{2}, frames, state, approx, approx_iters);
+    $display("METRIC activity_approx_early %s %.1f dB per_frame exact %.0f approx %.0f ratio %.3f mean_iters exact %.2f approx %.2f",
+             cases[0], snr, real'(exact) / 16.0, real'(approx) / 16.0, real'(approx) / real'(exact),
+             exact_iters, approx_iters);
     env.check_idle();
   endtask
 

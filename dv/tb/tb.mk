@@ -35,9 +35,9 @@ TB_CI_TESTS := regs regs_ro_wo clean random b2b sq_full cq_full reject commit_bu
   commit_invalid commit_twice zero_llr tied interleave out_stall out_stall_full reset_queued \
   reset_traffic reset_first reset_axi reset_llr reset_out et_shift small_code z_codes shortened \
   limits puncture short_long nfix_zero slots_high et_limit \
-  enc_idle full_mode stats throughput throughput_full throughput_long activity enc_codes \
-  enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray enc_reset \
-  enc_reset_first enc_reset_out enc_throughput stats_sat r13 tab_traffic_enc tab_traffic_dec \
+  enc_idle full_mode stats throughput throughput_full throughput_long activity activity_approx \
+  enc_codes enc_loopback enc_backpressure enc_b2b enc_commit enc_r10 enc_length enc_slot enc_stray \
+  enc_reset enc_reset_first enc_reset_out enc_throughput stats_sat r13 tab_traffic_enc tab_traffic_dec \
   tab_commit_bind tab_written tab_banks tab_landing edge_sq edge_cq edge_err edge_bank edge_stats \
   spec_regs spec_irq spec_reset spec_llr spec_tab_bits spec_axi_order
 TB_DATAPATH_TESTS := random tied interleave full_mode zero_llr shortened puncture et_shift limits \
