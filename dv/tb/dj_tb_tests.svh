@@ -1624,23 +1624,27 @@ class dj_tests;
   endtask
 
   task automatic t_throughput_long();
-    real rate;
-    real approx_rate;
     string target;
     if (!long_code_fits()) begin
       tb_skip($sformatf("the 5,256-bit code needs 73 lanes, the build has %0d", env.cfg.lanes));
       return;
     end
     env.load_code(1, env.case_long);
-    measure_rate(1, 1, 24, rate);
     target = parts() == 4 ? "limit 160" : $sformatf("no target at %0d partitions", parts());
-    $display("METRIC cycles_per_frame_5256_split %.2f %s", rate, target);
-    measure_rate(1, 1, 24, approx_rate, 2);
-    $display("METRIC cycles_per_frame_5256_split_approx %.2f %s", approx_rate, target);
-    if (parts() == 4 && rate > 160.0) tb_fail($sformatf("%.2f cycles per 5,256-bit frame, target 160", rate));
-    if (parts() == 4 && approx_rate > 160.0) begin
-      tb_fail($sformatf("%.2f cycles per 5,256-bit frame with the approximate check node, target 160",
-                        approx_rate));
+
+    // split and full mode, each with both check nodes
+    for (int mode = 1; mode <= 2; mode++) begin
+      for (int check = 1; check <= 2; check++) begin
+        real rate;
+        string name;
+        name = (mode == 2) ? "full" : "split";
+        if (check == 2) name = {name, "_approx"};
+        measure_rate(1, mode, 24, rate, check);
+        $display("METRIC cycles_per_frame_5256_%s %.2f %s", name, rate, target);
+        if (parts() == 4 && rate > 160.0) begin
+          tb_fail($sformatf("%.2f cycles per 5,256-bit frame (%s), target 160", rate, name));
+        end
+      end
     end
     env.check_idle();
   endtask
