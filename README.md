@@ -37,7 +37,7 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | Systematic encoder (dj_enc), 128-bit streams with start-of-codeword marking, bank binding, held-off table writes | built, tested against the model and against H·c = 0 |
 | Statistics counters | built, tested (tests `stats` and `stats_sat`) |
 | Clock-gate test enable (`test_en_i`) for a scan flow | built, held low in every test |
-| Approximate second minimum (a later feature) | in the reference model, the code builder and the accuracy sweep only; the RTL does not have it |
+| Approximate second minimum (release 1.1): a per-job choice of check node in descriptor bits 13:12, offsets and default in code-slot parameter index 4, min2 accumulators clock-gated off in approximate passes | built, tested against the model (tests `approx_*`, `activity_approx`, `spec_llr`, `spec_tab_bits`); layout of the changed partition and code table not yet rerun, see the known issues |
 | Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds (2 partitions, 64 lanes, 4-bit and 6-bit messages) | all lint and elaborate; in CI the datapath and corner tests run on the 2-partition build, and a subset of them on each other test build |
 
 ## Layout
@@ -101,9 +101,13 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cycles per 2,048-bit frame, 8 iterations, split mode | at most 72 | 65.3 | `make test` (test `throughput`) |
 | cycles per 2,048-bit frame, 8 iterations, full min-sum mode | at most 72 | 65.3 | `make test` (test `throughput_full`) |
 | cycles per 5,256-bit frame, 8 iterations, split mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
+| cycles per 5,256-bit frame, 8 iterations, full min-sum mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
+| the same four figures with the approximate check node | as above | 65.3, 65.3, 141.5 and 141.5 | `make test` (tests `throughput`, `throughput_full`, `throughput_long`) |
 | encoder cycles per 2,048-bit codeword | at most 72 | 64.1 | `make test` (test `enc_throughput`) |
 | encoder cycles per 5,256-bit codeword | at most 160 | 81.4 | `make test` (test `enc_throughput`) |
 | activity with early termination against 8 fixed iterations | at most 45% | 23.7% (model average 2.0 iterations at 7.5 dB) | `make test` (test `activity`) |
+| activity of an approximate job at 8 fixed iterations against an exact one | less by exactly D = 8·Nb·Mb·L·(W−1) | less by exactly D on every frame: 491,520 per 2,048-bit frame (5,862,280 exact, 5,370,760 approximate, split mode) and 1,105,920 per 5,256-bit frame, split and full mode | `make test` (test `activity_approx`) |
+| activity with early termination at 7.5 dB, both check nodes (a measurement, no target) | | 1,296,803 exact and 1,181,603 approximate per 2,048-bit frame, ratio 0.911, both at 1.88 mean iterations | `make test` (test `activity_approx`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
 | RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
@@ -124,8 +128,9 @@ termination, `make accuracy`):
 | 5,256 | split | 2 | 5.48 dB | 5.50 dB | 0.02 dB |
 | 5,256 | full | 5 | 4.97 dB | 5.03 dB | 0.06 dB |
 
-The approximate second minimum, so far in the model only, against the
-floating-point model of its own sweep run, whose float figures differ from the
+The approximate second minimum against the
+floating-point model of its own sweep run (the RTL decodes every frame of the
+`approx_*` tests exactly as the model does), whose float figures differ from the
 table above by up to 0.07 dB (same settings, offsets d chosen by the code
 builder). The 5,256-bit full-mode row rests on few errors near its crossing
 and is the least precise.
@@ -355,10 +360,11 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   `r13` measures it: the partner slot waits 410 cycles per head frame at limit
   31, and the decoded stream loses no throughput, because in-order output holds
   those frames behind the head anyway.
-- The reference model already implements the approximate second minimum
-  (descriptor bits 13:12 and code-slot parameter index 4), which the RTL and
-  the interface specification do not have yet. The specification lists those
-  bits as reserved, to be written as zero. Tests `spec_llr` and `spec_tab_bits`
-  set them and check that this release ignores them, while the model is given
-  the descriptor and the table without them. Both tests change with the
-  feature.
+- The layout of the units that the approximate second minimum changed is
+  rerun for dj_jobq and dj_sched only (both pass). The partition (dj_cnu,
+  dj_part) and dj_codetab have no layout with the feature, because their runs
+  take two and a half to four hours. Their rows in the layout table are from
+  the release 1.0 RTL.
+- The approximate accuracy table comes from the model's sweep. `make accuracy`
+  has not been rerun since the RTL was built, because the RTL adds nothing to
+  the model's figures when every tested frame matches the model.
