@@ -242,7 +242,7 @@ module dj_cnu
   end
 
   // The min2 field is stale after an approximate pass, which takes min(min1 + d, M) instead.
-  // The offset arrives clamped to M, so the sum reaches M exactly when it carries out.
+  // The offset arrives clamped to M, so the sum needs clamping only when it carries out.
   logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] pass_min2;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_pass_min2
