@@ -405,7 +405,8 @@ module dj_tb_cover_cnu #(
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   // The accumulator word starts with min1 and min2. Lanes at or above z keep the neutral
-  // MAG_MAX pair, so a tie below MAG_MAX is a real one.
+  // MAG_MAX pair, so a tie below MAG_MAX is a real one. The bind passes exact passes only,
+  // because min2 is stale after an approximate one.
   bit tie = 1'b0;
 
   always @(posedge clk_i) begin
@@ -500,7 +501,7 @@ bind dj_cnu dj_tb_cover_cnu #(
 ) u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .x_valid_i (x_valid_i),
+    .x_valid_i (x_valid_i && !x_approx_i),
     .row_used_i(row_used_x),
     .acc_i     (acc_q)
 );
