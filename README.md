@@ -155,30 +155,32 @@ figures below come from a run on the present RTL.
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
-| dj_part | 4 | 303,042 | 36,085 | 15 |
-| dj_enc | 1 | 127,751 | 14,109 | 3 |
-| dj_mexch | 1 | 94,495 | 13,441 | 0 |
-| dj_llrin | 1 | 31,814 | 3,399 | 52 |
-| dj_codetab | 1 | 16,241 | 5,315 | 28 |
-| dj_jobq | 1 | 9,250 | 2,583 | 0 |
-| dj_out | 1 | 6,376 | 1,368 | 12 |
+| dj_part | 4 | 319,984 | 36,120 | 15 |
+| dj_enc | 1 | 127,502 | 14,109 | 3 |
+| dj_mexch | 1 | 94,543 | 13,441 | 0 |
+| dj_llrin | 1 | 33,054 | 3,405 | 52 |
+| dj_codetab | 1 | 16,642 | 5,491 | 28 |
+| dj_jobq | 1 | 9,403 | 2,616 | 0 |
+| dj_out | 1 | 6,531 | 1,376 | 12 |
 | dj_stats | 1 | 6,403 | 1,208 | 0 |
-| dj_synd | 1 | 5,454 | 168 | 0 |
-| dj_sched | 1 | 1,696 | 266 | 0 |
-| dj_regs | 1 | 716 | 143 | 0 |
+| dj_synd | 1 | 5,440 | 168 | 0 |
+| dj_sched | 1 | 1,845 | 284 | 0 |
+| dj_regs | 1 | 696 | 143 | 0 |
 | dj_rst_sync and top level | 1 | 13 | 2 | 0 |
-| Block | | 1,512,377 and 207,621 buffers from repair | 186,342 | 155 |
+| Block | | 1,582,008 and 212,611 buffers from repair | 186,723 | 155 |
 
 | Figure | Value |
 | --- | --- |
-| cell and macro area before placement | 37.8 mm² |
-| worst setup slack, slow corner | +0.93 ns, no failing endpoint |
-| three worst setup paths | +0.934 ns from encoder input TDATA to the dj_enc_in gearbox, +1.165 ns from encoder input TDATA to the encoder length error, +1.208 ns from encoder input TDATA to the dj_enc_in ready register |
+| cell and macro area before placement | 38.5 mm² |
+| worst setup slack, slow corner | +0.94 ns, no failing endpoint |
+| three worst setup paths | +0.940 ns from encoder input TDATA to the dj_enc_in gearbox, +1.072 ns from encoder input TDATA to the encoder length error, +1.083 ns from encoder input TDATA to the dj_enc_in ready register |
 | worst hold slack, fast corner, before hold repair | -0.29 ns at the data input of a dj_cnu sign SRAM |
 
-The decoder alone synthesizes to 1.35 million cells, about twice the plan's
-estimate of 600,000 to 800,000. The four partitions hold 80% of the cells and
-78% of the flops of the block, followed by dj_enc and dj_mexch for both cells and
+The approximate second minimum added 16,942 cells (5.6 %) and 35 flops to each
+partition and 176 flops with reset to dj_codetab. The decoder alone
+synthesizes to 1.42 million cells, about twice the plan's
+estimate of 600,000 to 800,000. The four partitions hold 81% of the cells and
+77% of the flops of the block, followed by dj_enc and dj_mexch for both cells and
 flops. The macro count rose from 148 to 155 when the generator RAM moved from
 2,048-word to 1,024-word macros. Inside one partition, synthesized with its
 hierarchy kept before the RAM outputs were registered, the twelve rotate
@@ -188,7 +190,7 @@ state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
 The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
 32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
 columns, code s4), because the shipped build and p2 are too large to build in
-Verilator here, while the gate build keeps every unit of the block in 168,017
+Verilator here, while the gate build keeps every unit of the block in 175,645
 cells. Only the RAM and clock-gate wrappers stay behavioural, and the two RAMs
 of the gate build that map to SRAM macros run on the kit's own SRAM models.
 Tests `clean`, `random` (24 noisy frames, each compared with the model) and
@@ -252,6 +254,8 @@ the unit's row.
 | dj_mexch | 8 lanes | 82a7e95 | finished in 82 min: 11,509 cells, routed, no router violation, PASS | +0.2328 ns | +0.0870 ns | +5.6849 ns, +0.3459 ns | 1.044 ns, 0.475 ns |
 | dj_part | 4 lanes | 82a7e95 | finished in 154 min: 17,787 cells, routed, no router violation, PASS | +0.3553 ns | +0.0224 ns | +0.2652 ns, +0.4975 ns | 1.263 ns, 0.613 ns |
 | dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
+| dj_jobq | shipped | with the approximate second minimum (this tree's dj_jobq) | finished in 31 min: 8,983 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.3100 ns | +0.1242 ns | +3.2801 ns, +0.4389 ns | 0.656 ns, 0.297 ns |
+| dj_sched | shipped | with the approximate second minimum (this tree's dj_sched) | finished in 31 min: 1,932 cells, routed, no router violation, PASS | +0.0326 ns | +0.0102 ns | +0.5410 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
 | dj_out | shipped | 8a4ef85, with the local reset stage | finished in 76 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | +0.5586 ns | -0.0083 ns from the output beat register to `m_out_o[56]` (9 endpoints, all `m_out_o`) | +1.1982 ns, +0.2077 ns | 1.667 ns, 0.811 ns |
 | dj_out | shipped | 05919cd, hold repaired to 0.4 ns | finished in 106 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | -0.1596 ns from `adm_valid_i` through four hold delay cells to the order list | +0.0064 ns | +1.3433 ns, +0.4531 ns | 1.709 ns, 0.808 ns |
 | dj_enc | 8 lanes | 05919cd | finished in 182 min: 27,918 cells, routed, no router violation, PASS | +0.1153 ns | +0.1096 ns | +1.4817 ns, +0.4447 ns | 1.539 ns, 0.691 ns |
@@ -339,7 +343,7 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 - Hold slack before layout is -0.29 ns at the fast corner at a dj_cnu sign SRAM
   data input, with an ideal clock (`make synth`), before any layout repairs
   hold.
-- The decoder synthesizes to 1.35 million cells and the block to 1.51 million,
+- The decoder synthesizes to 1.42 million cells and the block to 1.58 million,
   about twice the plan's estimate of 600,000 to 800,000 for the decoder.
 - Coverage leaves a few points uncovered inside the 99 % figure (`make
   coverage`). Verilator 5.052 never counts a branch arm that ends in `return`, so the two
@@ -364,7 +368,13 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   rerun for dj_jobq and dj_sched only (both pass). The partition (dj_cnu,
   dj_part) and dj_codetab have no layout with the feature, because their runs
   take two and a half to four hours. Their rows in the layout table are from
-  the release 1.0 RTL.
+  the release 1.0 RTL. The approximate min2 adds a magnitude adder between the
+  accumulator flops and the partition's `min2_o` port to dj_mexch. In a
+  synthesis of an 8-lane dj_cnu alone (ideal clock, slow corner) that path
+  grew from 0.54 ns to 1.82 ns, and the offset fans out to every lane, so the
+  partition's port budget for `min2_o` (the logic class of the constraint
+  file) may not hold in layout. `make synth` of the whole block meets 96 MHz
+  with it.
 - The approximate accuracy table comes from the model's sweep. `make accuracy`
   has not been rerun since the RTL was built, because the RTL adds nothing to
   the model's figures when every tested frame matches the model.
