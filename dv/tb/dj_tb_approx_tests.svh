@@ -6,7 +6,7 @@ class dj_approx_tests;
 
   // parameter word 4 of every bank loaded, by its code record
   dj_code_info loaded_q[$];
-  logic [31:0] word4_q[$];
+  logic [31:0] check_word_q[$];
 
   // finished jobs by check node and mode
   int unsigned reached[2][2];
@@ -15,7 +15,7 @@ class dj_approx_tests;
   int tallied;
   int unsigned info_base;
 
-  // twin jobs: one frame under both check nodes
+  // twin jobs, one frame under both check nodes
   dj_job twin_exact_q[$];
   dj_job twin_approx_q[$];
   int unsigned twins_apart[2];
@@ -67,10 +67,10 @@ class dj_approx_tests;
 
   function void remember(dj_code_info code, logic [31:0] word);
     loaded_q.push_back(code);
-    word4_q.push_back(word);
+    check_word_q.push_back(word);
   endfunction
 
-  function logic [31:0] image_word4(string case_name, string text);
+  function logic [31:0] image_check_word(string case_name, string text);
     tab_word_t words[$];
     env.model.image(case_name, text, words);
     foreach (words[w]) begin
@@ -85,7 +85,7 @@ class dj_approx_tests;
     string text;
     text = overrides(approx, d_split, d_full, extra);
     env.load_code(slot, case_name, text);
-    remember(env.code_of(slot), image_word4(case_name, text));
+    remember(env.code_of(slot), image_check_word(case_name, text));
   endtask
 
   // into the shadow bank only, for a commit with jobs in flight
@@ -94,13 +94,14 @@ class dj_approx_tests;
     int refused;
     text = overrides(approx, d_split, d_full);
     env.write_image(slot, case_name, text, refused);
-    if (refused != 0) tb_fail($sformatf("%0d writes to the shadow bank of slot %0d refused", refused,
-                                        slot));
-    remember(env.bank_info[slot][1-env.active_bank[slot]], image_word4(case_name, text));
+    if (refused != 0) begin
+      tb_fail($sformatf("%0d writes to the shadow bank of slot %0d refused", refused, slot));
+    end
+    remember(env.bank_info[slot][1-env.active_bank[slot]], image_check_word(case_name, text));
   endtask
 
   // every word of the image but parameter index 4
-  task automatic load_without_word4(int slot, string case_name);
+  task automatic load_without_check_word(int slot, string case_name);
     tab_word_t words[$];
     dj_code_info info;
     int refused;
@@ -123,21 +124,21 @@ class dj_approx_tests;
   endtask
 
   // choice of a job as resolved at its push
-  function logic [31:0] word4_of(dj_code_info code);
-    foreach (loaded_q[n]) if (loaded_q[n] == code) return word4_q[n];
+  function logic [31:0] check_word_of(dj_code_info code);
+    foreach (loaded_q[n]) if (loaded_q[n] == code) return check_word_q[n];
     tb_fail({"no parameter index 4 known for ", code.describe()});
     return '0;
   endfunction
 
   function bit approx_default(int slot);
     logic [31:0] word;
-    word = word4_of(env.code_of(slot));
+    word = check_word_of(env.code_of(slot));
     return word[16];
   endfunction
 
   function bit approx_of(dj_job job);
     logic [31:0] word;
-    word = word4_of(job.code);
+    word = check_word_of(job.code);
     return job.desc[13:12] == 2'd2 || (job.desc[13:12] == 2'd0 && word[16]);
   endfunction
 
@@ -226,9 +227,11 @@ class dj_approx_tests;
 
   function void compare_twins();
     foreach (twin_exact_q[n]) begin
+      bit full;
       if (!twin_exact_q[n].paired || !twin_approx_q[n].paired) tb_fail("twin job never paired");
-      if (results_differ(twin_exact_q[n], twin_approx_q[n])) twins_apart[full_of(twin_exact_q[n])]++;
-      else twins_same[full_of(twin_exact_q[n])]++;
+      full = full_of(twin_exact_q[n]);
+      if (results_differ(twin_exact_q[n], twin_approx_q[n])) twins_apart[full]++;
+      else twins_same[full]++;
     end
     twin_exact_q.delete();
     twin_approx_q.delete();
@@ -266,7 +269,8 @@ class dj_approx_tests;
   // Row parts whose smallest magnitude is held twice within one partition, and rows whose
   // smallest magnitude is held by two partitions. Only for codes sent without shortening or
   // puncturing, where frame positions are codeword positions.
-  function void count_ties(dj_code_info code, dj_frame frame, output int part_ties, output int row_ties);
+  function void count_ties(dj_code_info code, dj_frame frame, output int part_ties,
+                            output int row_ties);
     int parts;
     parts = int'(env.cfg.parts);
     part_ties = 0;
@@ -498,7 +502,8 @@ class dj_approx_tests;
         else new_bank[approx_of(job)]++;
       end
       if (old_bank[round] != 4 || new_bank[1-round] != 4) begin
-        tb_fail($sformatf("commit round %0d: default jobs resolved %0d/%0d before and %0d/%0d after",
+        tb_fail($sformatf({"commit round %0d: default jobs %0d/%0d exact/approximate before, ",
+                           "%0d/%0d after"},
                           round, old_bank[0], old_bank[1], new_bank[0], new_bank[1]));
       end
     end
@@ -555,8 +560,9 @@ class dj_approx_tests;
     load(0, env.case_short, 1, 2, 3);
     load(0, env.case_short, 1, top, 1);
     env.sink.set_mode(SINK_GATED);
-    for (int n = 0; n < 6; n++) env.push(env.desc(0, 6, (n % 2) + 1, 1, 0, -1, (n % 3 == 0) ? 2 : 0),
-                                         job);
+    for (int n = 0; n < 6; n++) begin
+      env.push(env.desc(0, 6, (n % 2) + 1, 1, 0, -1, (n % 3 == 0) ? 2 : 0), job);
+    end
     for (int n = 0; n < 3; n++) env.send(env.encoded_frame(0, 4.0));
     while (env.sink.stall_run < 50) env.wait_cycles(1);
     host.read_value(REG_Q_STATUS, status);
@@ -571,7 +577,7 @@ class dj_approx_tests;
     if (sb.outputs != 0) tb_fail("output after reset with nothing pushed");
 
     // index 4 unwritten since reset acts as zero: exact by default, offsets 0
-    load_without_word4(0, env.case_short);
+    load_without_check_word(0, env.case_short);
     for (int n = 0; n < 4; n++) begin
       twins(0, 8, (n % 2) + 1, 1, env.encoded_frame(0, 3.0 + 0.25 * n));
     end
