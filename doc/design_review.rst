@@ -211,5 +211,5 @@ tests that cover it.
      - minor
      - The accumulators keep the specification's idx rule, which is now
        observable.
-     - ``approx_ties``, the dj_cnu compare-line mutants examined again, model
-       self-test
+     - ``approx_ties``, mutant M40 on the min1 compare of dj_cnu (killed by
+       ``approx_interleave``), model self-test

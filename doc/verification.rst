@@ -789,7 +789,7 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The table holds 31 rows in 11 units, 16 of them in control units and 15 in
+The table holds 35 rows in 11 units, 18 of them in control units and 17 in
 datapath units. Every unit of the table is listed in ``dv/mutants/ci_units.txt``,
 so ``make mutants-ci`` runs the whole table from one schema build of the shipped
 testbench. A row is killed only when its test fails with the fault at the seed
@@ -803,12 +803,23 @@ Each run ends with one line that counts the rows of every verdict. The README,
 section Measured results, gives the check totals of the latest CI run, in which
 every killed row is a passed check and every surviving row a failed one.
 
-Release 1.1 adds rows drawn by ``dv/mutants/draw.sh`` from the lines that the
-approximate second minimum changed, half of them in control units, each naming
-the test that must catch it. The approximate check node makes the strict
-compare of min1 in the dj_cnu accumulators observable on ties, so the rows on
-the compare lines of dj_cnu are examined again against the tie rule, with
-``approx_ties`` as the test for a fault that only a tie shows.
+Release 1.1 adds four rows drawn by ``dv/mutants/draw.sh`` from the lines that
+the approximate second minimum changed (``DRAW_SINCE`` set to the release 1.0
+commit), two in control units and two in datapath units: M37 on the write of
+index 4 in dj_codetab, M38 on the check-node selection in dj_jobq, M39 on the
+min2 enable in dj_cnu and M40 on the min1 compare of the dj_cnu accumulators.
+All four name ``approx_interleave`` and all four are killed by it on the
+shipped build: M37 and M40 by a frame that differs from the model, M38 by
+assertion ``jobq_job_in_place`` and M39 by assertion ``min2_idle_in_approx``.
+
+The approximate check node makes the strict compare of min1 in the dj_cnu
+accumulators observable on ties (design review, finding A4). M40, the only
+row of the table on a compare line of dj_cnu, turns that compare into
+less-or-equal. By reasoning it is equivalent in exact passes, where a tie gives
+min1 and min2 the same magnitude whichever index is kept, and visible in
+approximate passes, where the lane at the kept index receives ``min1 + d``. The
+random LLRs of ``approx_interleave`` tie often enough at 5 bits to kill it;
+``approx_ties`` was not run against it.
 
 When the code-table request was registered, M02 followed its line from the
 default of ``tab_req_ready_o`` to the default of ``req_answer``, which loads the
