@@ -159,9 +159,9 @@ Approximate second minimum
 --------------------------
 
 One reviewer worked through the plan of the approximate check node of release
-1.1 with the requirements (see the microarchitecture, section Approximate
-second minimum). The RTL of the check node is built, and each row names the
-tests that cover it.
+1.1 with the requirements (Darjeeling-LDPC microarchitecture, section
+Approximate second minimum). The RTL of the check node is built, and each row
+names the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -200,14 +200,16 @@ tests that cover it.
        that was valid in release 1.0 into a reject job.
      - minor
      - No commit check on ``d``, because the clamp to ``M`` covers every value.
-       The specification records the descriptor field as a change of bits that
-       release 1.0 reserved, which its software writes as zero.
+       The specification records bits 13:12 and index 4 as fields that release
+       1.0 reserved and its software wrote as zero. A check field of 0 selects
+       the exact check node while the slot's default bit is clear, so that
+       software decodes as before.
      - ``approx_offsets``, ``spec_llr``, ``spec_tab_bits``, model self-test
    * - A4
      - Two smallest magnitudes tie in one row part. The exact min2 then equals
-       min1, so the idx rule was never visible, but ``min1 + d`` differs from
-       min1, and an accumulator that updates on less-or-equal no longer matches
-       the model.
+       min1, so the idx rule was never visible, but ``min(min1 + d, M)``
+       differs from min1 when ``d > 0`` and min1 is below ``M``, and an
+       accumulator that updates on less-or-equal no longer matches the model.
      - minor
      - The accumulators keep the specification's idx rule, which is now
        observable.

@@ -166,15 +166,18 @@ Index Bits      Field
 8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
 ===== ========= =====================================================================
 
-Indices 5 to 7 are reserved for later features. This release accepts and
-ignores a write there, and software must leave them unwritten or write zero.
-Unused bits are ignored. Parameters are undefined after reset, except index 4,
-which reads as zero in a bank where it has not been written since reset. Each
-parameter word of each bank is marked written by the first accepted
-``TAB_DATA`` write to it after reset, and only reset clears the mark, so a bank
-that was never written fails validation.
-A list position with parity block column ``m`` and lane ``l`` is codeword bit
-``(Kb + m)·Z + l``.
+Unused bits are ignored. Parameters are undefined after reset, except the
+fields of index 4, which are zero in a bank where index 4 has not been written
+since reset. Each parameter word of each bank is marked written by the first
+accepted ``TAB_DATA`` write to it after reset, and only reset clears the mark,
+so a bank that was never written fails validation. A list position with parity
+block column ``m`` and lane ``l`` is codeword bit ``(Kb + m)·Z + l``.
+
+Note that index 4, like every parameter word, keeps its value in a bank until
+it is written again. A table load that leaves index 4 out therefore inherits
+the offsets and default of the bank's earlier load. Indices 5 to 7 are reserved
+for later features. This release accepts and ignores a write there, and
+software must leave them unwritten or write zero.
 
 Shift region (region 1)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -307,9 +310,10 @@ check node when its check field is 2, or when it is 0 and bit 16 of index 4 is
 set in the bound bank. Later writes to ``ITER_LIMIT``, the table or a commit do
 not change a job already pushed.
 
-Bits 13:12 and parameter index 4 were reserved in release 1.0, and software
-written for that release leaves them zero. A check field of 0 selects the
-slot's default, which is the exact check node while index 4 is zero, so such
+Descriptor bits 13:12 and parameter index 4 were reserved in release 1.0.
+Software written for that release writes bits 13:12 as zero and leaves index 4
+unwritten or writes it as zero. A check field of 0 selects the slot's default,
+which is the exact check node while bit 16 of index 4 is clear, so such
 software decodes as before.
 
 Jobs take LLR frames from the LLR stream in push order, one frame per job. A
@@ -513,9 +517,9 @@ that holds that edge and the ``min1`` of every other part.
 With this check node the rule for ``idx`` decides messages. When two edges of
 a row part tie for the smallest magnitude in split mode, the edge that ``idx``
 names receives ``min2'`` and the other receives ``min1``, which differ when
-``d > 0``. The same holds in full min-sum mode for a tie inside the part that
-holds the row's minimum. A tie between edges of two parts gives the row a
-``min2`` equal to its ``min1``, as in the exact rule.
+``d > 0`` and ``min1 < M``. The same holds in full min-sum mode for a tie
+inside the part that holds the row's minimum. A tie between edges of two parts
+gives the row a ``min2`` equal to its ``min1``, as in the exact rule.
 
 Iterations, syndrome and termination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

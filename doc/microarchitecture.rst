@@ -134,13 +134,13 @@ captured only while none is pending.
 Reset and written flags
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Only control state takes the asynchronous reset: the request valid bit, the
-ready, error and hold flops, the commit check flag, the active banks, the bank
-valid bits, the written flags, the reference counts, the parameter write
-enables, the RAM write strobes and the two-stage read strobes that load the
-generator and dense-row port registers, and also the check-node fields of
-parameter index 4. The other parameter registers (2,128 flops in the
-shipped build), the request register, the commit check's registers and bank
+Apart from the fields of parameter index 4, described below, only control
+state takes the asynchronous reset: the request valid bit, the ready, error and
+hold flops, the commit check flag, the active banks, the bank valid bits, the
+written flags, the reference counts, the parameter write enables, the RAM write
+strobes and the two-stage read strobes that load the generator and dense-row
+port registers. The other parameter registers (2,128 flops in the shipped
+build), the request register, the commit check's registers and bank
 select, the RAM write registers and the port registers have no reset. Each of
 them is read only while a control bit with a reset marks it as loaded, except
 the ``valid_o``, ``active_o`` and ``busy_o`` registers, which are loaded in
@@ -157,9 +157,9 @@ list positions from ``|F|`` on may hold any value, and every unit masks them wit
 ``|F|``.
 
 Index 4 has no written flag and is not a word that a commit uses. Its fields
-(``d_split``, ``d_full`` and the default bit, 11 flops per bank) take the reset
-instead, so a bank whose index 4 was not written since reset reads it as zero
-and decodes with the exact check node by default.
+(``d_split``, ``d_full`` and the default bit, 11 flops per bank and 176 in all)
+take the reset instead. In a bank whose index 4 was not written since reset they
+are zero, so a job with check field 0 runs the exact check node.
 
 Each bank has an 8-bit reference count, raised when dj_jobq or the encoder binds
 the bank and lowered when dj_out or the encoder releases it. All four events may
@@ -284,7 +284,8 @@ B     reverse rotate of β and the hard decision into row order; hard decisions 
       written to the hard-decision buffer
 C     row accumulator update (min1, min2 in exact passes, idx, sign, parity); edge signs
       written
-X     pass end: sign and parity exchange, syndrome reduce, row state of the slot loaded
+X     pass end: sign and parity exchange, syndrome reduce, ``min2'`` formed in
+      approximate passes, row state of the slot loaded
 M1    full mode only: first compare level of the minimum merge
 M2    full mode only: second compare level; merged minima and owner flags loaded
 ===== ==================================================================================
@@ -294,14 +295,15 @@ cycle ``t + 6``. For the last column of a pass, issued in cycle ``t``, every
 partition raises ``x_valid_o`` in cycle ``t + 7``, whether or not it was enabled
 in that column, and the slot's index and sign product are loaded at the end of
 that cycle, with min1 and min2 in split mode. In full mode every partition also
-drives its accumulators' min1 and min2 in ``t + 7``. dj_mexch registers the first
-compare level at the end of ``t + 7`` and the second at the end of ``t + 8``. At
-the end of ``t + 9`` every partition loads the row's merged min1 and min2 with an
-owner flag, set in the lowest-numbered partition whose own min1 equals the
-merged min1. dj_synd registers the syndrome result, so ``synd_valid_i`` of
-dj_sched is high in cycle ``t + 8``. ``issue_o`` is registered, so the slot's
-next pass issues in cycle ``t + 9`` at the earliest, and its R stage reads the
-new row state in both modes.
+drives its accumulated min1 and its min2 (``min2'`` in an approximate pass) in
+``t + 7``. dj_mexch registers the first compare level at the end of ``t + 7``
+and the second at the end of ``t + 8``. At the end of ``t + 9`` every partition
+loads the row's merged min1 and min2 with an owner flag, set in the
+lowest-numbered partition whose own min1 equals the merged min1. dj_synd
+registers the syndrome result, so ``synd_valid_i`` of dj_sched is high in cycle
+``t + 8``. ``issue_o`` is registered, so the slot's next pass issues in cycle
+``t + 9`` at the earliest, and its R stage reads the new row state in both
+modes.
 
 Every pass writes its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
 column issued in ``t``. Partition ``p`` raises ``hd_we_o`` only in the column
@@ -454,9 +456,10 @@ dj_mexch     unchanged
 The check node travels with every column next to the slot and mode bits, so
 the two interleaved slots can run different check nodes and modes, and a pass
 of each can be in flight at once. The first column of an approximate pass loads
-the neutral accumulator as an exact pass does. dj_part limits the offset to
-``M`` at issue, so that the offset in the pass context is a magnitude and stage X
-needs only a magnitude-wide adder with its carry.
+the neutral value into min1, idx, sign and parity as an exact pass does, and
+leaves min2 alone. dj_part limits the offset to ``M`` at issue, so that the
+offset in the pass context is a magnitude and stage X needs only a
+magnitude-wide adder with its carry.
 
 Accumulator gates
 ~~~~~~~~~~~~~~~~~
@@ -467,19 +470,19 @@ The accumulators of each block row in dj_cnu have two clock gates.
 enabled together, in the same cycles as the single accumulator gate of release
 1.0, so the activity of an exact job is unchanged. In an approximate pass
 ``u_min2_gate`` stays off. The β input of the min2 compare is then forced to
-zero and the select that moves min1 into min2 is held low, so neither the min2
-flops nor their compare logic toggle. Assertion ``min2_idle_in_approx`` checks
-that no ``u_min2_gate`` enable fires while stage C carries an approximate pass.
-The min2 field is stale after an approximate pass, so the assertion that the
-accumulators are ordered at the exchange (``accumulators_ordered_at_exchange``)
-applies to exact passes only.
+zero and the select that moves min1 into min2 is held low, so the min2 compare
+and its multiplexer see no β traffic while their flops are not clocked.
+Assertion ``min2_idle_in_approx`` checks that no ``u_min2_gate`` enable fires
+while stage C carries an approximate pass. The min2 field is stale after an
+approximate pass, so the assertion that the accumulators are ordered at the
+exchange (``accumulators_ordered_at_exchange``) applies to exact passes only.
 
 Partition ``p`` is enabled in column slot ``c`` when ``c·P + p < Nb``, so a
 pass makes exactly ``Nb`` column updates over all partitions, and each update
 enables the accumulator gates of the ``Mb`` used block rows. Nothing else that
-the activity counts depends on the check node. At 8 iterations without early
-termination the activity of an approximate frame is therefore that of an exact frame on the
-same code less
+the activity (see `Activity`_) counts depends on the check node. At 8
+iterations without early termination the activity of an approximate frame is
+therefore that of an exact frame on the same code less
 
 ``D = 8·Nb·Mb·LANES·(W - 1)``
 
@@ -491,23 +494,29 @@ Second minimum at the exchange
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At stage X an approximate pass replaces the accumulated min2 by ``min2'``.
-dj_cnu adds the limited offset to min1 and takes ``M`` when the sum carries
-out of the magnitude width. Because both terms are at most ``M = 2^(W-1) - 1``, a
-carry means a sum above ``M``, and a sum without carry is at most ``M``. In split mode the row-state load of stage X writes
-``min2'`` as the row part's min2, so stage R and dj_agen see an ordinary row
-state. In full mode each partition drives ``min2'`` to dj_mexch in place of its
-accumulated min2, and the merge is unchanged. The row's min2 is then the
-smaller of ``min2'`` of the owner and the min1 of every other partition.
+dj_cnu adds the limited offset to min1 and takes ``M`` when the sum carries out
+of the magnitude width. Both terms are at most ``M``, which is all ones in
+that width, so a carry means a sum above ``M``, and a sum without carry is at
+most ``M``. In split mode the row-state load of stage X writes ``min2'`` as the
+row part's min2, so stage R and dj_agen see an ordinary row state. In full mode
+each partition drives ``min2'`` to dj_mexch in place of its accumulated min2,
+and the merge is unchanged. The row's min2 is then the smaller of ``min2'`` of
+the owner and the min1 of every other partition.
+
+The adder, its clamp and the select lie between the accumulator flops and the
+partition's ``min2_o`` port, which is in the logic class of the port budgets
+(see `Port budgets`_).
 
 The accumulators keep the specification's rule for idx, so a magnitude replaces
 min1 only when it is strictly smaller. In an exact pass that rule cannot be
-seen, because a tie makes min1 equal min2. In an approximate pass with ``d > 0``
-the edge that idx names receives a larger message than its tied partner, so an
-update on less-or-equal would differ from the specification. A tie across partitions in
-full mode stays invisible, because the tied partition that is not the owner
-offers its min1 and the merged min2 then equals min1. The owner rule of the
-lowest-numbered partition therefore gives the same messages as the block-column
-order of the specification.
+seen, because a tie makes min1 equal min2. In an approximate pass with
+``d > 0`` the edge that idx names receives ``min2'``, which is larger than the
+min1 of its tied partner unless min1 is ``M``, so an update on less-or-equal
+would differ from the specification. A tie across partitions in full mode stays
+invisible, because the tied partition that is not the owner offers its min1 and
+the merged min2 then equals min1. The owner rule of the lowest-numbered
+partition therefore gives the same messages as the block-column order of the
+specification.
 
 Offsets
 ~~~~~~~
