@@ -166,7 +166,8 @@ Index Bits      Field
 8+f   10:8      parity block column of position ``f``, 0 to ``Mb - 1``
 ===== ========= =====================================================================
 
-Unused bits are ignored. Parameters are undefined after reset, except the
+Unused bits are ignored. The offsets ``d_split`` and ``d_full`` are unsigned.
+Parameters are undefined after reset, except the
 fields of index 4, which are zero in a bank where index 4 has not been written
 since reset. Each parameter word of each bank is marked written by the first
 accepted ``TAB_DATA`` write to it after reset, and only reset clears the mark,
@@ -470,14 +471,15 @@ for every row part, a row state of ``min1``, ``min2``, ``idx`` and a sign
 product. An iteration does the following for every bit, using the row states of
 the previous iteration.
 
-1. For each edge ``e`` of the bit's column in row part ``R``, the check message
-   is ``α(e) = σ·m``. In split mode ``m`` is ``min2`` of ``R`` when the edge's
-   column slot equals ``idx`` of ``R`` and ``min1`` of ``R`` otherwise. The sign
-   ``σ`` is the XOR of the sign products of all ``P`` parts of the row and the
-   sign of the edge's previous ``β``, with 1 meaning negative. In the first
-   iteration every ``α`` is 0.
-2. The scaled magnitude is ``floor((m·k + 4) / 8)`` with ``k`` the slot's
-   ``k_split`` or ``k_full`` for the job's mode.
+1. For each edge ``e`` of the bit's column in row part ``R``, a magnitude ``m``
+   and a sign ``σ`` are chosen. In split mode ``m`` is ``min2`` of ``R`` when the
+   edge's column slot equals ``idx`` of ``R`` and ``min1`` of ``R`` otherwise.
+   The sign ``σ`` is the XOR of the sign products of all ``P`` parts of the row
+   and the sign of the edge's previous ``β``, with 1 meaning negative.
+2. The check message ``α(e)`` has the scaled magnitude
+   ``floor((m·k + 4) / 8)``, with ``k`` the slot's ``k_split`` or ``k_full`` for
+   the job's mode, and is negative when ``σ`` is 1. In the first iteration every
+   ``α`` is 0.
 3. ``APP = λ + Σ α`` over the bit's ``Mb`` edges, computed without saturation.
 4. The hard decision is 1 exactly when ``APP < 0``.
 5. For each edge, ``β(e) = sat(APP - α(e))``. The sign of ``β`` is 1 exactly
@@ -490,9 +492,10 @@ the previous iteration.
 A shortened bit keeps a hard decision of 0 and sends ``β = +M`` on every edge.
 
 Full min-sum mode differs only in step 1. The row's ``min1`` and ``min2`` are
-then taken over all ``P`` parts together, and ``m`` is ``min2`` for the single
-edge that holds the row's minimum (the first edge with the smallest magnitude in
-increasing block column order) and ``min1`` for every other edge.
+then taken over all ``P`` parts together. The edge that holds the row's minimum
+is the first edge with the smallest magnitude in increasing block column order,
+and the row's ``min2`` is the smallest magnitude of the row's other edges. ``m``
+is ``min2`` for that edge and ``min1`` for every other edge.
 
 Note that when two edges of a row part tie for the smallest magnitude,
 ``min1 = min2``, so every edge gets the same magnitude whichever edge ``idx``

@@ -304,9 +304,10 @@ throughput           cycles per 2,048-bit frame at 8 fixed iterations in split m
                      output always ready, at most 72 on builds of four partitions, with
                      the exact and with the approximate check node
 throughput_full      the same in full min-sum mode                                       targets, R6
-throughput_long      cycles per 5,256-bit frame at 8 fixed iterations in split mode,     targets
-                     at most 160 on builds of four partitions, skipped below 73 lanes,
-                     with the exact and with the approximate check node
+throughput_long      cycles per 5,256-bit frame at 8 fixed iterations in split and in    targets
+                     full min-sum mode, at most 160 on builds of four partitions,
+                     skipped below 73 lanes, each with the exact and with the
+                     approximate check node
 activity             enables per frame with early termination against 8 iterations       targets
 activity_approx      the same frames with the exact and the approximate check node at    targets, A2
                      8 fixed iterations in both modes, whose activity must differ by
@@ -715,8 +716,8 @@ output_stalled_buffers_full                       with the output stalled, every
 reset_idle, reset_jobs_queued, reset_mid_frame    reset is asserted while the block is idle, with
                                                   descriptors in the submission queue, or inside an LLR
                                                   frame
-tied_minima_in_row_part                           a check node ends a pass with a row part whose min1
-                                                  equals min2, below the largest magnitude
+tied_minima_in_row_part                           an exact pass ends with a row part whose min1 equals
+                                                  min2, below the largest magnitude
 encoder_output_stalled                            the encoder output is stalled
 encoder_stall_reaches_input                       the encoder output has been stalled for 64 cycles and
                                                   the encoder input is held
@@ -817,7 +818,8 @@ accumulators observable on ties (design review, finding A4). M40, the only
 row of the table on a compare line of dj_cnu, turns that compare into
 less-or-equal. By reasoning it is equivalent in exact passes, where a tie gives
 min1 and min2 the same magnitude whichever index is kept, and visible in
-approximate passes, where the lane at the kept index receives ``min1 + d``. The
+approximate passes, where the lane at the kept index receives
+``min(min1 + d, M)``. The
 random LLRs of ``approx_interleave`` tie often enough at 5 bits to kill it;
 ``approx_ties`` was not run against it.
 

@@ -372,8 +372,9 @@ class dj_probe_enc_tests;
   // Table image of the built code. With spoil set, every location that the specification leaves
   // unused gets random data: generator rows at or above Z, generator bits of columns at or above
   // Kb or parity columns at or above Mb, dense rows past |F|, parity columns at or above Mb and
-  // lanes at or above Z, list words past |F| and unused parameter bits. Reserved words 4 to 7 are
-  // written as zero, as software must.
+  // lanes at or above Z, list words past |F| and unused parameter bits. Words 4 to 7 are written
+  // as zero: the check-node word as exact by default with offsets 0, the reserved ones as software
+  // must.
   function void image_words(int z, int nb, int mb, int shifts[6][72], int nfix, int fix_col[8],
                             int fix_lane[8], int n_short, int q, bit spoil, ref tab_word_t words[$]);
     int kb;

@@ -639,14 +639,14 @@ class dj_probe_tests;
       edges.give_port();
       host.read_expect(REG_ERR, 32'h0, 32'h7ff, "ERR_STATUS after a clear with W first");
 
-      // TAB_DATA to a reserved word and CQ_POP with AW and W apart, each taking effect once
+      // TAB_DATA to parameter words 4 and 5 and CQ_POP with AW and W apart, each taking effect once
       host.write_expect(REG_TAB_ADDR, {13'b0, 3'd5, 1'b0, 3'd0, 12'd4}, RESP_OKAY, "TAB_ADDR");
       for (int n = 0; n < 2; n++) begin
         tab_word_t word;
         word.region = 0;
         word.index = 4 + n;
         word.data = tb_random();
-        if (env.model.tab(5, word)) tb_fail("model refused a reserved parameter word");
+        if (env.model.tab(5, word)) tb_fail($sformatf("model refused parameter word %0d", 4 + n));
         edges.take_port();
         write_split(REG_TAB_DATA, word.data, n == 0, int'(urange(100, 200)), resp);
         edges.give_port();
