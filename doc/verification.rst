@@ -1003,27 +1003,29 @@ swept from 1 to 8 for each mode and code, for the floating-point decoder and for
 the fixed-point decoder at ``llr_shift`` 2 and 3, at an Eb/N0 where the best
 ``k`` gives a frame error rate near 1e-2. The Eb/N0 at a frame error rate of
 1e-3 is interpolated on a log scale between the two sweep points that bracket it,
-each point run to at least 30 frame errors or 60,000 frames. The run uses 6
-worker processes.
+each point run to at least 30 frame errors or 60,000 frames. The figures below
+come from one run with 4 worker processes, which took 19 minutes on a machine
+that was also running layouts.
 
 =========== ====== ======= ======= ============ ============ ========
 Code        Mode   k float k fixed float Eb/N0  fixed Eb/N0  Gap
 =========== ====== ======= ======= ============ ============ ========
-c2048       split  2       2       4.93 dB      4.89 dB      -0.04 dB
-c2048       full   5       5       4.24 dB      4.28 dB      0.04 dB
+c2048       split  2       2       4.92 dB      4.89 dB      -0.03 dB
+c2048       full   4       4       4.27 dB      4.29 dB      0.02 dB
 c5256       split  2       2       5.48 dB      5.50 dB      0.02 dB
-c5256       full   5       5       4.97 dB      5.03 dB      0.06 dB
+c5256       full   4       4       5.03 dB      5.03 dB      0.01 dB
 =========== ====== ======= ======= ============ ============ ========
 
 The fixed-point decoder is within 0.25 dB of the floating-point decoder in every
 case, with ``llr_shift`` 2 (a message step of 0.5 in LLR units), which beat
 ``llr_shift`` 3 in every sweep. In split mode the best scale is ``k = 2`` on
-both codes, far below the best full-mode scale of ``k = 5``, because a row
-part's own minimum overstates the row's minimum. The code cases carry these
-values as their defaults (``k_split`` 2, ``k_full`` 5, ``llr_shift`` 2), so a
-testbench demodulator that reproduces this quantization sends ``2y/σ²`` in
-steps of 1/8. The figures come from one run of 51 minutes on a shared machine
-with other jobs running, above the 30 minutes planned for it.
+both codes, far below the best full-mode scale, because a row part's own minimum
+overstates the row's minimum. In full mode ``k = 4`` and ``k = 5`` are within
+the noise of the 600-frame sweep points (frame error rates 0.042 and 0.045 for
+the fixed-point decoder on the 2,048-bit code), and this run picked ``k = 4``
+where an earlier one picked ``k = 5``. The code cases carry ``k_split`` 2,
+``k_full`` 5 and ``llr_shift`` 2, so a testbench demodulator that reproduces
+this quantization sends ``2y/σ²`` in steps of 1/8.
 
 ``make accuracy`` also decodes each code and mode with the approximate check node,
 at the ``k``, ``d`` and ``llr_shift`` of the code case, from the Eb/N0 of the

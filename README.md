@@ -87,7 +87,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, at most four at once |
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
-| `make accuracy` | the floating-point against fixed-point sweep (outside CI, about an hour) |
+| `make accuracy` | the floating-point against fixed-point sweep, exact and approximate check node (outside CI, about 20 minutes) |
 | `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 15 to 40 minutes) |
 | `make syn-part` | synthesis and timing of one partition (outside CI) |
 | `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI, several hours) |
@@ -119,28 +119,29 @@ make lint-tb-build elab test coverage formal mutants-ci
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
-termination, `make accuracy`):
+termination, `make accuracy`, one run of 19 minutes with 4 worker processes on
+the present tree):
 
 | Code | Mode | k | Float Eb/N0 | Fixed Eb/N0 | Gap (target at most 0.25 dB) |
 | --- | --- | --- | --- | --- | --- |
-| 2,048 | split | 2 | 4.93 dB | 4.89 dB | -0.04 dB |
-| 2,048 | full | 5 | 4.24 dB | 4.28 dB | 0.04 dB |
+| 2,048 | split | 2 | 4.92 dB | 4.89 dB | -0.03 dB |
+| 2,048 | full | 4 | 4.27 dB | 4.29 dB | 0.02 dB |
 | 5,256 | split | 2 | 5.48 dB | 5.50 dB | 0.02 dB |
-| 5,256 | full | 5 | 4.97 dB | 5.03 dB | 0.06 dB |
+| 5,256 | full | 4 | 5.03 dB | 5.03 dB | 0.01 dB |
 
-The approximate second minimum against the
-floating-point model of its own sweep run (the RTL decodes every frame of the
-`approx_*` tests exactly as the model does), whose float figures differ from the
-table above by up to 0.07 dB (same settings, offsets d chosen by the code
-builder). The 5,256-bit full-mode row rests on few errors near its crossing
-and is the least precise.
+The same run decodes with the approximate second minimum at the `k`, `d` and
+`llr_shift` of the code cases, from the Eb/N0 points of the fixed-point sweep.
+Its gap is taken to the floating-point rows above. In this run the full-mode
+sweep picked `k = 4`, whose frame error rate at the sweep point was within 0.01
+of that of `k = 5`, the code cases' `k_full`. The RTL decodes every frame of the
+`approx_*` tests exactly as the model does.
 
 | Code | Mode | k | d | Approximate Eb/N0 | Gap to float (target at most 0.25 dB) | Loss to exact fixed point |
 | --- | --- | --- | --- | --- | --- | --- |
-| 2,048 | split | 2 | 14 | 4.92 dB | -0.01 dB | 0.03 dB |
-| 2,048 | full | 5 | 9 | 4.36 dB | 0.11 dB | 0.08 dB |
-| 5,256 | split | 2 | 14 | 5.47 dB | 0.01 dB | -0.02 dB |
-| 5,256 | full | 5 | 10 | 5.04 dB | 0.00 dB | 0.00 dB |
+| 2,048 | split | 2 | 14 | 4.91 dB | -0.01 dB | 0.02 dB |
+| 2,048 | full | 5 | 9 | 4.35 dB | 0.08 dB | 0.06 dB |
+| 5,256 | split | 2 | 14 | 5.48 dB | 0.00 dB | -0.02 dB |
+| 5,256 | full | 5 | 10 | 5.03 dB | 0.00 dB | 0.00 dB |
 
 Whole-block synthesis (`make synth`) maps the shipped build to IHP SG13G2 cells
 with Yosys and times it with OpenSTA against one constraint file
@@ -375,6 +376,3 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   partition's port budget for `min2_o` (the logic class of the constraint
   file) may not hold in layout. `make synth` of the whole block meets 96 MHz
   with it.
-- The approximate accuracy table comes from the model's sweep. `make accuracy`
-  has not been rerun since the RTL was built, because the RTL adds nothing to
-  the model's figures when every tested frame matches the model.
