@@ -58,6 +58,11 @@ endif
 ifeq ($(PNR_UNIT),dj_llrin)
 export CORE_UTILIZATION = 40
 endif
+# dj_codetab with the check-node word stopped on the same heap underflow in that repair, so it
+# skips the repair after global routing.
+ifeq ($(PNR_UNIT),dj_codetab)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
 # dj_out failed global routing with congestion at 40% around its macro field, so it gets
 # more room for the routes between its 12 macros and the pins of its 320-bit hard-decision port.
 ifeq ($(PNR_UNIT),dj_out)
