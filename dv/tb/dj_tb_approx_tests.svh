@@ -15,11 +15,16 @@ class dj_approx_tests;
   int tallied;
   int unsigned info_base;
 
-  // twin jobs, one frame under both check nodes
-  dj_job twin_exact_q[$];
-  dj_job twin_approx_q[$];
-  int unsigned twins_apart[2];
-  int unsigned twins_same[2];
+  // jobs on one frame, compared in the model after they finish
+  localparam int TWINS = 0;
+  localparam int LOW_BITS = 1;
+  localparam int OLD_DEFAULT = 2;
+  localparam int NEW_DEFAULT = 3;
+  dj_job first_q[$];
+  dj_job second_q[$];
+  int kind_q[$];
+  int unsigned apart[4][2];
+  int unsigned alike[4][2];
 
   function new(dj_env env_in);
     env = env_in;
@@ -52,7 +57,12 @@ class dj_approx_tests;
     $display("APPROX %s exact split %0d exact full %0d approximate split %0d approximate full %0d",
              name, reached[0][0], reached[0][1], reached[1][0], reached[1][1]);
     $display("APPROX %s rejects %0d twins apart split %0d full %0d, alike split %0d full %0d", name,
-             rejects_seen, twins_apart[0], twins_apart[1], twins_same[0], twins_same[1]);
+             rejects_seen, apart[TWINS][0], apart[TWINS][1], alike[TWINS][0], alike[TWINS][1]);
+    for (int kind = LOW_BITS; kind <= NEW_DEFAULT; kind++) begin
+      if (apart[kind][0] + apart[kind][1] + alike[kind][0] + alike[kind][1] == 0) continue;
+      $display("APPROX %s %s pairs apart split %0d full %0d, alike split %0d full %0d", name,
+               kind_name(kind), apart[kind][0], apart[kind][1], alike[kind][0], alike[kind][1]);
+    end
   endtask
 
   // code loading
@@ -207,14 +217,19 @@ class dj_approx_tests;
     return twin;
   endfunction
 
+  function void pair_up(int kind, dj_job first, dj_job second);
+    first_q.push_back(first);
+    second_q.push_back(second);
+    kind_q.push_back(kind);
+  endfunction
+
   // the same frame as an exact and an approximate job of one mode
   task automatic twins(int slot, int limit, int mode, bit et, dj_frame frame, bit cpl = 0);
     dj_job exact;
     dj_job approx;
     submit(env.desc(slot, limit, mode, et, cpl, -1, check_for(slot, 0)), frame, exact);
     submit(env.desc(slot, limit, mode, et, cpl, -1, check_for(slot, 1)), copy(frame), approx);
-    twin_exact_q.push_back(exact);
-    twin_approx_q.push_back(approx);
+    pair_up(TWINS, exact, approx);
   endtask
 
   // whether the model's results of two jobs differ anywhere but the tag
@@ -225,24 +240,34 @@ class dj_approx_tests;
     return 0;
   endfunction
 
-  function void compare_twins();
-    foreach (twin_exact_q[n]) begin
-      bit full;
-      if (!twin_exact_q[n].paired || !twin_approx_q[n].paired) tb_fail("twin job never paired");
-      full = full_of(twin_exact_q[n]);
-      if (results_differ(twin_exact_q[n], twin_approx_q[n])) twins_apart[full]++;
-      else twins_same[full]++;
-    end
-    twin_exact_q.delete();
-    twin_approx_q.delete();
+  function string kind_name(int kind);
+    case (kind)
+      TWINS: return "twin";
+      LOW_BITS: return "offset above M and its low bits";
+      OLD_DEFAULT: return "old default and opposite";
+      default: return "new default and opposite";
+    endcase
   endfunction
 
-  // a model result that differs between the check nodes, so that the stimulus can tell them apart
-  function void need_apart(bit full, int unsigned count);
-    if (twins_apart[full] < count) begin
-      tb_fail($sformatf("%0d of %0d %s-mode twin frames decode differently in the model, need %0d",
-                        twins_apart[full], twins_apart[full] + twins_same[full],
-                        mode_name(full), count));
+  function void compare_pairs();
+    foreach (first_q[n]) begin
+      bit full;
+      if (!first_q[n].paired || !second_q[n].paired) tb_fail("paired job never given its frame");
+      full = full_of(first_q[n]);
+      if (results_differ(first_q[n], second_q[n])) apart[kind_q[n]][full]++;
+      else alike[kind_q[n]][full]++;
+    end
+    first_q.delete();
+    second_q.delete();
+    kind_q.delete();
+  endfunction
+
+  // a model result that differs within a pair, so that the stimulus can tell the two apart
+  function void need_apart(int kind, bit full, int unsigned count);
+    if (apart[kind][full] < count) begin
+      tb_fail($sformatf("%0d of %0d %s-mode %s frames decode differently in the model, need %0d",
+                        apart[kind][full], apart[kind][full] + alike[kind][full],
+                        mode_name(full), kind_name(kind), count));
     end
   endfunction
 
@@ -250,37 +275,66 @@ class dj_approx_tests;
     return int'(urange(0, 2));
   endfunction
 
-  // codeword signs with some errors and magnitudes of one or two channel steps
-  function dj_frame tie_frame(int slot, bit equal, int error_percent);
+  // Codeword signs with some errors and magnitudes of a few channel steps. Kind 0 has equal
+  // magnitudes, kind 1 one or two steps, kind 2 one or two steps in one partition and two or
+  // three in the others, so that the row minimum is often tied inside that partition alone.
+  function dj_frame tie_frame(int slot, int kind, int error_percent);
     dj_frame frame;
+    dj_code_info code;
     int unit;
+    int parts;
+    int low;
+    bit wrong;
+    code = env.code_of(slot);
     frame = env.encoded_frame(slot, 0.0, 1);
-    unit = 1 << env.code_of(slot).llr_shift;
+    unit = 1 << code.llr_shift;
+    parts = int'(env.cfg.parts);
+    low = int'(urange(0, parts - 1));
+    wrong = 0;
     foreach (frame.llr[n]) begin
-      int magnitude;
-      magnitude = (equal ? 2 : int'(urange(1, 2))) * unit;
-      frame.llr[n] = byte'((frame.tx[n] ^ chance(error_percent)) ? -magnitude : magnitude);
+      int steps;
+      bit error;
+      case (kind)
+        0: steps = 2;
+        1: steps = int'(urange(1, 2));
+        default: steps = ((n / code.z) % parts == low) ? int'(urange(1, 2)) : int'(urange(2, 3));
+      endcase
+      error = chance(error_percent);
+      wrong |= error;
+      frame.llr[n] = byte'((frame.tx[n] ^ error) ? -steps * unit : steps * unit);
     end
+
+    // one wrong sign at least, so that the second iteration runs on the tied row states
+    if (!wrong) frame.llr[0] = -frame.llr[0];
     frame.noiseless = 0;
-    frame.kind = equal ? "equal magnitudes" : "magnitudes of one and two steps";
+    case (kind)
+      0: frame.kind = "equal magnitudes";
+      1: frame.kind = "magnitudes of one and two steps";
+      default: frame.kind = $sformatf("one or two steps in partition %0d, two or three elsewhere",
+                                      low);
+    endcase
     return frame;
   endfunction
 
-  // Row parts whose smallest magnitude is held twice within one partition, and rows whose
-  // smallest magnitude is held by two partitions. Only for codes sent without shortening or
-  // puncturing, where frame positions are codeword positions.
+  // Row parts whose smallest magnitude is held twice within the part, rows whose smallest
+  // magnitude is held by two partitions, and rows whose smallest magnitude is held twice by one
+  // partition and by no other. Only for codes sent without shortening or puncturing, where
+  // frame positions are codeword positions.
   function void count_ties(dj_code_info code, dj_frame frame, output int part_ties,
-                            output int row_ties);
+                           output int row_ties, output int owner_ties);
     int parts;
     parts = int'(env.cfg.parts);
     part_ties = 0;
     row_ties = 0;
+    owner_ties = 0;
     for (int i = 0; i < code.mb; i++) begin
       for (int r = 0; r < code.z; r++) begin
         int row_min;
         int holders;
+        int holder_hits;
         row_min = 256;
         holders = 0;
+        holder_hits = 0;
         for (int p = 0; p < parts; p++) begin
           int smallest;
           int hits;
@@ -301,11 +355,13 @@ class dj_approx_tests;
           if (smallest < row_min) begin
             row_min = smallest;
             holders = 1;
+            holder_hits = hits;
           end else if (smallest == row_min) begin
             holders++;
           end
         end
         if (holders > 1) row_ties++;
+        if (holders == 1 && holder_hits > 1) owner_ties++;
       end
     end
   endfunction
@@ -318,7 +374,7 @@ class dj_approx_tests;
       env.drain_cq();
     end
     env.check_idle();
-    compare_twins();
+    compare_pairs();
     tally();
   endtask
 
@@ -326,8 +382,9 @@ class dj_approx_tests;
     tally();
     env.reset_block(cycles);
     tallied = 0;
-    twin_exact_q.delete();
-    twin_approx_q.delete();
+    first_q.delete();
+    second_q.delete();
+    kind_q.delete();
   endtask
 
   // random jobs with every check value over the loaded slots
@@ -398,8 +455,8 @@ class dj_approx_tests;
       twins(slot, 12, (n / 3) + 1, 1, env.encoded_frame(slot, 3.0));
     end
     finish();
-    need_apart(0, 1);
-    need_apart(1, 1);
+    need_apart(TWINS, 0, 1);
+    need_apart(TWINS, 1, 1);
 
     // random traffic over both slots and every check value
     env.cq.enabled = 1;
@@ -414,31 +471,56 @@ class dj_approx_tests;
   // offsets at the ends of their range, the fourth check value, a commit with jobs in flight
   task automatic t_offsets();
     int d_values[4];
-    d_values = '{0, top, 31, 0};
     env.cq.enabled = 1;
     sb.cpl_drained = 1;
 
-    // each end in each mode, split and full offsets different
-    for (int round = 0; round < 4; round++) begin
+    // 0, M, M + 1 and 31 in each mode, split and full offsets different
+    d_values = '{0, top, (top < 31) ? top + 1 : 31, 31};
+    for (int round = 0; round < 5; round++) begin
       int d_split;
       int d_full;
-      d_split = d_values[round];
-      d_full = d_values[(round+1)%3];
-      if (round == 3) begin
-        d_split = int'(urange(1, 30));
-        d_full = int'(urange(1, 30));
-      end
+      int unsigned earlier[2];
+      d_split = (round < 4) ? d_values[round] : int'(urange(1, 30));
+      d_full = (round < 4) ? d_values[(round+1)%4] : int'(urange(1, 30));
+      earlier[0] = apart[TWINS][0];
+      earlier[1] = apart[TWINS][1];
       load(0, env.case_short, round % 2, d_split, d_full);
-      for (int n = 0; n < 4; n++) begin
-        twins(0, urange(4, 10), (n % 2) + 1, chance(50), env.encoded_frame(0, 3.0 + 0.25 * n),
+      for (int n = 0; n < 6; n++) begin
+        twins(0, urange(4, 10), (n % 2) + 1, chance(50), env.encoded_frame(0, 3.0 + 0.25 * (n / 2)),
               chance(50));
       end
       env.job_with_frame(env.desc(0, 8, 0, 1, 1, -1, check_for(0, 1)), env.encoded_frame(0, 4.0));
       finish();
       env.cq.enabled = 1;
+      if (apart[TWINS][0] == earlier[0] || apart[TWINS][1] == earlier[1]) begin
+        tb_fail($sformatf("offsets %0d split and %0d full: %0d split and %0d full twins apart",
+                          d_split, d_full, apart[TWINS][0] - earlier[0],
+                          apart[TWINS][1] - earlier[1]));
+      end
     end
-    need_apart(0, 3);
-    need_apart(1, 3);
+
+    // M + 1 against 0, its value cut to the magnitude width, which a 6-bit build cannot express
+    if (top < 31) begin
+      load(0, env.case_short, 1, top + 1, top + 1);
+      load(1, env.case_short, 1, 0, 0);
+      for (int n = 0; n < 6; n++) begin
+        dj_frame frame;
+        dj_job above;
+        dj_job cut;
+        int limit;
+        bit et;
+        frame = env.encoded_frame(0, 3.0 + 0.25 * (n / 2));
+        limit = int'(urange(4, 10));
+        et = chance(50);
+        submit(env.desc(0, limit, (n % 2) + 1, et, chance(50), -1, 2), frame, above);
+        submit(env.desc(1, limit, (n % 2) + 1, et, chance(50), -1, 2), copy(frame), cut);
+        pair_up(LOW_BITS, above, cut);
+      end
+      finish();
+      env.cq.enabled = 1;
+      need_apart(LOW_BITS, 0, 1);
+      need_apart(LOW_BITS, 1, 1);
+    end
 
     // the fourth check value alone, then among normal jobs in push order
     env.clear_err();
@@ -474,40 +556,62 @@ class dj_approx_tests;
     // a commit that changes the default and the offsets, both ways
     for (int round = 0; round < 2; round++) begin
       bit accepted;
-      int old_bank[2];
-      int new_bank[2];
+      dj_job old_q[$];
+      dj_frame frame_q[$];
+      longint unsigned committed;
+      int unsigned late;
       load(2, env.case_short, round, int'(urange(1, 6)), int'(urange(1, 6)));
       load_shadow(2, env.case_short, 1 - round, int'(urange(8, 31)), int'(urange(8, 31)));
       env.sink.set_mode(SINK_GATED);
-      for (int n = 0; n < 5; n++) begin
-        env.job_with_frame(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, (n == 4) ? 2 : 0),
-                           env.encoded_frame(2, 3.5 + 0.5 * (n % 3)));
+
+      // default jobs on the old bank, each next to a job of the other choice
+      for (int n = 0; n < 4; n++) begin
+        dj_frame frame;
+        dj_job plain;
+        dj_job other;
+        frame = env.encoded_frame(2, 3.0 + 0.25 * n);
+        env.push(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, 0), plain);
+        env.push(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, (round == 1) ? 1 : 2), other);
+        pair_up(OLD_DEFAULT, plain, other);
+        old_q.push_back(plain);
+        frame_q.push_back(frame);
+        frame_q.push_back(copy(frame));
       end
+
+      // Only the first pair's frames go before the commit. The other old jobs are then
+      // admitted after it, where a choice read from the active bank would be the new one.
+      env.send(frame_q.pop_front());
+      env.send(frame_q.pop_front());
       env.commit(2, accepted);
+      committed = env.vif.cycle;
       if (!accepted) tb_fail("commit of slot 2 refused with the old bank bound");
       env.expect_tab_status(2, 1, "commit with jobs bound to the old bank");
-      for (int n = 0; n < 5; n++) begin
-        env.job_with_frame(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, (n == 4) ? 2 : 0),
-                           env.encoded_frame(2, 3.5 + 0.5 * (n % 3)));
+      foreach (frame_q[n]) env.send(frame_q[n]);
+
+      // the same on the new bank, in flight with the old jobs
+      for (int n = 0; n < 4; n++) begin
+        dj_frame frame;
+        dj_job plain;
+        dj_job other;
+        frame = env.encoded_frame(2, 3.0 + 0.25 * n);
+        submit(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, 0), frame, plain);
+        submit(env.desc(2, 8, (n % 2) + 1, 1, 0, -1, (round == 1) ? 2 : 1), copy(frame), other);
+        pair_up(NEW_DEFAULT, plain, other);
       end
       env.sink.set_mode(SINK_RANDOM);
       finish();
-      old_bank = '{0, 0};
-      new_bank = '{0, 0};
-      for (int n = sb.finished_q.size() - 10; n < sb.finished_q.size(); n++) begin
-        dj_job job;
-        job = sb.finished_q[n];
-        if (job.desc[13:12] != 2'd0) continue;
-        if (n < sb.finished_q.size() - 5) old_bank[approx_of(job)]++;
-        else new_bank[approx_of(job)]++;
-      end
-      if (old_bank[round] != 4 || new_bank[1-round] != 4) begin
-        tb_fail($sformatf({"commit round %0d: default jobs %0d/%0d exact/approximate before, ",
-                           "%0d/%0d after"},
-                          round, old_bank[0], old_bank[1], new_bank[0], new_bank[1]));
+
+      late = 0;
+      foreach (old_q[n]) if (old_q[n].frame.last_cycle > committed) late++;
+      if (late == 0) begin
+        tb_fail($sformatf("commit round %0d: every old default job was in before it", round));
       end
     end
     env.sink.set_mode(SINK_ALWAYS);
+    need_apart(OLD_DEFAULT, 0, 1);
+    need_apart(OLD_DEFAULT, 1, 1);
+    need_apart(NEW_DEFAULT, 0, 1);
+    need_apart(NEW_DEFAULT, 1, 1);
     need(1, 0, 8);
     need(1, 1, 8);
   endtask
@@ -515,6 +619,8 @@ class dj_approx_tests;
   // tied minima within and across partitions, exact and approximate twins
   task automatic t_ties();
     string cases[2];
+    int totals[3];
+    totals = '{0, 0, 0};
     cases = '{env.case_short, env.smallest_case()};
     foreach (cases[c]) begin
       int d_values[3];
@@ -525,28 +631,38 @@ class dj_approx_tests;
         code = env.code_of(0);
         if (code.n_short != 0 || code.q != 0) tb_fail({"tie frames need an unshortened code, not ",
                                                        code.describe()});
-        for (int n = 0; n < 4; n++) begin
+        for (int n = 0; n < 6; n++) begin
           dj_frame frame;
-          int part_ties;
-          int row_ties;
-          frame = tie_frame(0, n < 2, (n % 2 == 0) ? 3 : 6);
-          count_ties(code, frame, part_ties, row_ties);
-          if (part_ties == 0 || row_ties == 0) begin
-            tb_fail($sformatf("%s frame on %s: %0d row parts tied within, %0d rows across",
-                              frame.kind, code.describe(), part_ties, row_ties));
+          int ties[3];
+          frame = tie_frame(0, n / 2, int'(urange(3, 6)));
+          count_ties(code, frame, ties[0], ties[1], ties[2]);
+          if ((n < 4) ? (ties[0] == 0 || ties[1] == 0) : ties[2] == 0) begin
+            tb_fail($sformatf({"%s frame on %s: %0d row parts tied within, %0d rows across, ",
+                               "%0d rows tied inside one partition alone"}, frame.kind,
+                              code.describe(), ties[0], ties[1], ties[2]));
           end
+          foreach (ties[t]) totals[t] += ties[t];
           twins(0, urange(3, 10), (n % 2) + 1, chance(70), frame);
         end
       end
       finish();
     end
-    need_apart(0, 4);
-    need_apart(1, 2);
+    $display("APPROX approx_ties ties within a part %0d, across parts %0d, in one part alone %0d",
+             totals[0], totals[1], totals[2]);
+    need_apart(TWINS, 0, 4);
+    need_apart(TWINS, 1, 2);
     need(0, 0, 10);
     need(0, 1, 10);
     need(1, 0, 10);
     need(1, 1, 10);
   endtask
+
+  function bit admitted(dj_job job);
+    foreach (hd_monitor.admitted_q[n]) begin
+      if (hd_monitor.admitted_q[n].tag == int'(job.desc[31:16])) return 1;
+    end
+    return 0;
+  endfunction
 
   // reset with approximate jobs queued, held and decoding
   task automatic t_reset();
@@ -593,9 +709,14 @@ class dj_approx_tests;
     env.send(env.encoded_frame(0, -1.0));
     for (int n = 0; n < 3; n++) env.push(env.desc(0, 8, 2, 1, 0, -1, 2), job);
     env.send(env.encoded_frame(0, 4.0));
-    while (held.frame == null) env.wait_cycles(1);
+    for (int cycles = 0; !admitted(held); cycles++) begin
+      if (cycles > 5000) tb_fail("the 31-iteration job was never admitted to decoding");
+      env.wait_cycles(1);
+    end
     env.wait_cycles(urange(20, 200));
     if (sb.outputs != outputs_before) tb_fail("the decoding job left before the reset");
+    host.read_value(REG_Q_STATUS, status);
+    if (status[7:0] == 0) tb_fail("no approximate job queued behind the decoding one");
     reset(urange(1, 4));
     env.wait_cycles(200);
     if (sb.outputs != 0) tb_fail("output after the second reset with nothing pushed");
@@ -617,8 +738,8 @@ class dj_approx_tests;
     if (decoded_seen - decoded_before < 12) tb_fail("traffic after the reset did not decode");
     need(1, 0, 6);
     need(1, 1, 4);
-    need_apart(0, 1);
-    need_apart(1, 1);
+    need_apart(TWINS, 0, 1);
+    need_apart(TWINS, 1, 1);
   endtask
 
   // long random traffic over several codes, defaults and offsets

@@ -1620,6 +1620,12 @@ class dj_tests;
       tb_fail($sformatf("%.2f cycles per 2,048-bit frame with the approximate check node, target 72",
                         approx_rate));
     end
+
+    // no cycles lost to the approximate check node, on every build
+    if (approx_rate > rate) begin
+      tb_fail($sformatf("%.2f cycles per 2,048-bit frame with the approximate check node, %.2f exact",
+                        approx_rate, rate));
+    end
     env.check_idle();
   endtask
 
@@ -1634,6 +1640,7 @@ class dj_tests;
 
     // split and full mode, each with both check nodes
     for (int mode = 1; mode <= 2; mode++) begin
+      real exact_rate;
       for (int check = 1; check <= 2; check++) begin
         real rate;
         string name;
@@ -1643,6 +1650,12 @@ class dj_tests;
         $display("METRIC cycles_per_frame_5256_%s %.2f %s", name, rate, target);
         if (parts() == 4 && rate > 160.0) begin
           tb_fail($sformatf("%.2f cycles per 5,256-bit frame (%s), target 160", rate, name));
+        end
+        if (check == 1) begin
+          exact_rate = rate;
+        end else if (rate > exact_rate) begin
+          tb_fail($sformatf("%.2f cycles per 5,256-bit frame (%s), %.2f exact", rate, name,
+                            exact_rate));
         end
       end
     end
