@@ -448,6 +448,41 @@ class dj_approx_tests;
     need(1, 0, 4);
     need(1, 1, 4);
 
+    // Both partners noisy, the quick one stopping at a limit of 4, so that each choice shows in
+    // its own result. Each frame then comes again under the other check node.
+    for (int n = 0; n < 8; n++) begin
+      dj_frame frames[2];
+      dj_job first[2];
+      dj_job again[2];
+      int slots[2];
+      int limits[2];
+      int modes[2];
+      bit choices[2];
+      slots = '{n % 2, 1 - n % 2};
+      limits = '{12, 4};
+      modes = '{slow_mode[n%4], 3 - slow_mode[n%4]};
+      choices = '{slow_approx[n%4], !slow_approx[n%4]};
+      foreach (frames[k]) frames[k] = env.encoded_frame(slots[k], -1.0);
+      foreach (first[k]) begin
+        submit(env.desc(slots[k], limits[k], modes[k], 1, 0, -1, check_for(slots[k], choices[k])),
+               frames[k], first[k]);
+      end
+      env.wait_done();
+      foreach (again[k]) begin
+        submit(env.desc(slots[k], limits[k], modes[k], 1, 0, -1, check_for(slots[k], !choices[k])),
+               copy(frames[k]), again[k]);
+      end
+      env.wait_done();
+      if (first[1].done_order > first[0].done_order || again[1].done_order > again[0].done_order)
+      begin
+        tb_fail($sformatf("noisy pair %0d: the job at limit 4 finished after its partner", n));
+      end
+      foreach (first[k]) pair_up(TWINS, first[k], again[k]);
+    end
+    finish();
+    need_apart(TWINS, 0, 4);
+    need_apart(TWINS, 1, 4);
+
     // both partners noisy, each frame under both check nodes
     for (int n = 0; n < 6; n++) begin
       int slot;
