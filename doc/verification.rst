@@ -302,12 +302,14 @@ et_limit             frames that the model passes at exactly iteration 8 with ea
 full_mode            one code in both modes                                              R11, R12
 throughput           cycles per 2,048-bit frame at 8 fixed iterations in split mode,     targets, R16
                      output always ready, at most 72 on builds of four partitions, with
-                     the exact and with the approximate check node
+                     the exact and with the approximate check node, the approximate
+                     rate no worse than the exact one on every build
 throughput_full      the same in full min-sum mode                                       targets, R6
 throughput_long      cycles per 5,256-bit frame at 8 fixed iterations in split and in    targets
                      full min-sum mode, at most 160 on builds of four partitions,
                      skipped below 73 lanes, each with the exact and with the
-                     approximate check node
+                     approximate check node, the approximate rate no worse than the
+                     exact one
 activity             enables per frame with early termination against 8 iterations       targets
 activity_approx      the same frames with the exact and the approximate check node at    targets, A2
                      8 fixed iterations in both modes, whose activity must differ by
@@ -316,14 +318,24 @@ activity_approx      the same frames with the exact and the approximate check no
                      are reported
 approx_interleave    the two decoding slots on different check nodes and modes at once,  approximate
                      with early termination and a partner that ends at iteration 1,
-                     then a random mix of check values
-approx_offsets       offsets ``d = 0``, ``d = M`` and ``d`` above ``M``, each accepted   A3
-                     by the commit and clamped. Check value 3 rejected in order among
-                     valid jobs. A commit that changes the slot's default and offsets
-                     while jobs on the old bank are in flight
-approx_ties          LLRs that make the two smallest magnitudes of a row tie inside one  A4
-                     partition and across partitions, in split and full min-sum mode
-approx_reset         reset with approximate jobs queued                                  reset
+                     then noisy pairs whose partner stops at limit 4 and must finish
+                     first, each frame decoded again on the other check node and at
+                     least 4 pairs per mode decoding differently, then a random mix
+approx_offsets       offsets ``d = 0``, ``M``, ``M + 1`` (where the field holds it) and  A3
+                     31 in each mode and a random round, each accepted by the commit
+                     and needing a pair of the same frames on the two check nodes
+                     that decodes differently. ``M + 1`` on one slot against 0 on
+                     another. Check value 3 rejected in order among valid jobs. A
+                     commit that changes the slot's default and offsets while jobs
+                     on the old bank wait for their frames, with at least one such
+                     frame sent after the commit
+approx_ties          frames whose two smallest magnitudes of a row tie inside one        A4
+                     partition, across partitions, or inside the partition that holds
+                     the row minimum alone, in split and full min-sum mode, each with
+                     a wrong sign so that iteration 2 runs, and pairs on the two check
+                     nodes that must decode differently
+approx_reset         reset with approximate jobs queued, then again with a long          reset
+                     approximate job admitted and another queued behind it
 approx_random        long random traffic with random check values                        model match
 stats                statistics counters against the model's results                     statistics
 enc_idle             encoder enables counted while encoding, none while idle             activity
@@ -580,11 +592,11 @@ p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
            tab_written, tab_banks, tab_landing, approx_interleave, approx_offsets,
            approx_ties, approx_reset, approx_random and the tests that run on p2 only
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes,
-           enc_length, approx_interleave and approx_random
+           enc_length, approx_interleave, approx_random and activity_approx
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full, enc_codes,
-           approx_ties and approx_offsets
+           approx_ties, approx_offsets and activity_approx
 m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued, enc_codes,
-           approx_ties and approx_offsets
+           approx_ties, approx_offsets and activity_approx
 ===== ==== ==========================================================================
 
 A test in the known-failing list of the testbench makefile runs and

@@ -51,11 +51,11 @@ TB_CI_RUNS := $(foreach t,$(TB_CI_TESTS),ship/$(t)/1) \
   $(foreach t,regs clean $(TB_DATAPATH_TESTS) nfix_zero enc_codes enc_length tab_written tab_banks \
     tab_landing $(TB_P2_ONLY_TESTS) $(TB_APPROX_TESTS),p2/$(t)/2) \
   $(foreach t,regs clean random full_mode puncture small_code out_stall enc_codes enc_length \
-    approx_interleave approx_random,z64/$(t)/3) \
+    approx_interleave approx_random activity_approx,z64/$(t)/3) \
   $(foreach t,regs clean tied zero_llr et_shift z_codes out_stall_full enc_codes approx_ties \
-    approx_offsets,m4/$(t)/3) \
+    approx_offsets activity_approx,m4/$(t)/3) \
   $(foreach t,regs clean interleave shortened limits b2b reset_queued enc_codes approx_ties \
-    approx_offsets,m6/$(t)/3)
+    approx_offsets activity_approx,m6/$(t)/3)
 
 # every test on every build and seeds 1 to 3, outside CI
 TB_MATRIX_RUNS := $(foreach b,$(BUILDS),$(foreach t,$(TB_CI_TESTS) $(TB_P2_ONLY_TESTS), \
