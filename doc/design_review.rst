@@ -192,8 +192,8 @@ names the tests that cover it.
        An assertion checks that it never fires in such a pass, and an activity
        test at 8 fixed iterations expects exactly the min2 gate bits fewer,
        computed from the code shape.
-     - assertion ``min2_idle_in_approx`` in every test, ``activity_approx`` in
-       both modes
+     - assertions ``min2_idle_in_approx`` and ``min2_held_in_approx`` in every
+       test, ``activity_approx`` in both modes
    * - A3
      - A commit check on ``d`` refuses tables that hosts committed in release
        1.0, where index 4 was ignored. Descriptor bits 13:12 of 3 turn a job

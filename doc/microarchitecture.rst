@@ -473,7 +473,9 @@ enabled together, in the same cycles as the single accumulator gate of release
 zero and the select that moves min1 into min2 is held low, so the min2 compare
 and its multiplexer see no β traffic while their flops are not clocked.
 Assertion ``min2_idle_in_approx`` checks that no ``u_min2_gate`` enable fires
-while stage C carries an approximate pass. The min2 field is stale after an
+while stage C carries an approximate pass, and assertion ``min2_held_in_approx``
+that no min2 flop changes at the end of such a cycle, which also catches a min2
+flop clocked by the wrong gate. The min2 field is stale after an
 approximate pass, so the assertion that the accumulators are ordered at the
 exchange (``accumulators_ordered_at_exchange``) applies to exact passes only.
 

@@ -198,7 +198,11 @@ These are checked on every job of every test.
   answer for the same access, and the ERR_STATUS and TAB_STATUS bits follow from
   the same answers.
 * No ``u_min2_gate`` enable of dj_cnu fires while stage C carries an approximate
-  pass (assertion ``min2_idle_in_approx``).
+  pass (assertion ``min2_idle_in_approx``), and no min2 flop of dj_cnu changes
+  at the end of such a cycle (assertion ``min2_held_in_approx``). A copy of
+  dj_cnu whose min2 flops were clocked by the accumulator gate, planted outside
+  the tree as a deliberate test bug, failed ``approx_interleave`` on p2 (seed 2)
+  at this assertion, while ``min2_idle_in_approx`` held.
 
 Hard-decision monitor
 ---------------------

@@ -417,6 +417,21 @@ module dj_cnu
   min2_idle_in_approx :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_approx_i |-> min2_en == '0);
 
+  // the min2 flops themselves, whichever clock reaches them
+  logic [MAX_MB*LANES*MAG_W-1:0] min2_state;
+
+  always_comb begin
+    for (int unsigned row = 0; row < MAX_MB; row++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        min2_state[(row*LANES+lane)*MAG_W+:MAG_W] = acc_q[row][lane].min2;
+      end
+    end
+  end
+
+  min2_held_in_approx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   upd_valid_i && upd_approx_i |=> $stable(min2_state));
+
   // a slot never loads local and merged minima in one cycle
   merge_not_with_own_exchange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -422,9 +422,9 @@ module dj_codetab
     end
   end
 
-  // The check-node word is not required by a commit and must read as zero until it is written,
-  // so its 11 bits per bank take the reset instead of a written flag. Every flop of the library
-  // has a reset pin, so this costs no area.
+  // The check-node word is not required by a commit and is zero until it is written, which the
+  // reset gives without a written flag. These 11 bits per bank add loads to the reset tree only,
+  // because every flop of the library has a reset pin.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < CODES; slot++) begin

@@ -172,7 +172,7 @@
    ((uint32_t)(flags) & (DJ_DESC_ET | DJ_DESC_CPL)) |                     \
    (((uint32_t)(tag) & DJ_DESC_TAG_MASK) << DJ_DESC_TAG_SHIFT))
 
-/* check-node field, ORed into a DJ_DESC word; DJ_DESC alone leaves it at the slot default */
+/* check-node field, ORed into a DJ_DESC word (without it the slot default applies) */
 #define DJ_DESC_CHECK(check) (((uint32_t)(check) & DJ_DESC_CHECK_MASK) << DJ_DESC_CHECK_SHIFT)
 
 /* completion entry: CQ_HEAD0 holds bits 31:0, CQ_HEAD1 bits 47:32; also the decoded stream TUSER */

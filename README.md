@@ -257,6 +257,7 @@ the unit's row.
 | dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
 | dj_jobq | shipped | with the approximate second minimum (this tree's dj_jobq) | finished in 31 min: 8,983 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.3100 ns | +0.1242 ns | +3.2801 ns, +0.4389 ns | 0.656 ns, 0.297 ns |
 | dj_sched | shipped | with the approximate second minimum (this tree's dj_sched) | finished in 31 min: 1,932 cells, routed, no router violation, PASS | +0.0326 ns | +0.0102 ns | +0.5410 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
+| dj_part | 4 lanes | with the approximate second minimum (this tree's dj_part) | finished in 46 min: 18,840 cells, routed, no router violation, PASS | +0.2086 ns from the context register to `min2_o[64]` | +0.0757 ns | +0.6235 ns, +0.3350 ns | 1.153 ns, 0.549 ns |
 | dj_out | shipped | 8a4ef85, with the local reset stage | finished in 76 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | +0.5586 ns | -0.0083 ns from the output beat register to `m_out_o[56]` (9 endpoints, all `m_out_o`) | +1.1982 ns, +0.2077 ns | 1.667 ns, 0.811 ns |
 | dj_out | shipped | 05919cd, hold repaired to 0.4 ns | finished in 106 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | -0.1596 ns from `adm_valid_i` through four hold delay cells to the order list | +0.0064 ns | +1.3433 ns, +0.4531 ns | 1.709 ns, 0.808 ns |
 | dj_enc | 8 lanes | 05919cd | finished in 182 min: 27,918 cells, routed, no router violation, PASS | +0.1153 ns | +0.1096 ns | +1.4817 ns, +0.4447 ns | 1.539 ns, 0.691 ns |
