@@ -202,7 +202,8 @@ These are checked on every job of every test.
   at the end of such a cycle (assertion ``min2_held_in_approx``). A copy of
   dj_cnu whose min2 flops were clocked by the accumulator gate, planted outside
   the tree as a deliberate test bug, failed ``approx_interleave`` on p2 (seed 2)
-  at this assertion, while ``min2_idle_in_approx`` held.
+  at this assertion. ``min2_idle_in_approx`` cannot see that fault, because the
+  enable itself is unchanged.
 
 Hard-decision monitor
 ---------------------
