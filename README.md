@@ -262,6 +262,8 @@ the unit's row.
 | dj_out | shipped | 05919cd, hold repaired to 0.4 ns | finished in 106 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | -0.1596 ns from `adm_valid_i` through four hold delay cells to the order list | +0.0064 ns | +1.3433 ns, +0.4531 ns | 1.709 ns, 0.808 ns |
 | dj_enc | 8 lanes | 05919cd | finished in 182 min: 27,918 cells, routed, no router violation, PASS | +0.1153 ns | +0.1096 ns | +1.4817 ns, +0.4447 ns | 1.539 ns, 0.691 ns |
 | dj_codetab | shipped | f6aeb4d (its clock tree option `-balance_levels` is obsolete and had no effect) | finished in 246 min: 26,212 cells, 28 macros, routed, no router violation, FAIL | -0.5717 ns from the generator read register to `gen_rd_data_o[379]` | -0.1560 ns from a parameter register to `code_o[295]` | +0.4073 ns, +0.6827 ns | 2.340 ns, 1.344 ns |
+| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60 | stopped after 18 min by the global router (GRT-0183, a heap underflow in its maze router) in the repair that follows global routing, no result | | | | |
+| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60, without the repair that follows global routing | finished in 71 min: 26,577 cells, 28 macros, routed, no router violation, FAIL | -2.4239 ns from `enc_acquire_code_i[2]` to a bank reference count | -0.2197 ns from a parameter register to `code_o[1018]` | -2.3608 ns, +1.0386 ns | 2.139 ns, 1.205 ns |
 | dj_llrin | 16 lanes | f6aeb4d | finished in 188 min: 21,041 cells, 12 macros, routed, 5 router violations, FAIL | -1.8570 ns from the column need register to the gearbox register | -0.1483 ns from a RAM read register to `llr_rd_data_o[219]` | +0.2110 ns, +0.8705 ns | 2.441 ns, 1.318 ns |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
@@ -366,14 +368,16 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   `r13` measures it: the partner slot waits 410 cycles per head frame at limit
   31, and the decoded stream loses no throughput, because in-order output holds
   those frames behind the head anyway.
-- The layout of the units that the approximate second minimum changed is
-  rerun for dj_jobq and dj_sched only (both pass). The partition (dj_cnu,
-  dj_part) and dj_codetab have no layout with the feature, because their runs
-  take two and a half to four hours. Their rows in the layout table are from
-  the release 1.0 RTL. The approximate min2 adds a magnitude adder between the
-  accumulator flops and the partition's `min2_o` port to dj_mexch. In a
-  synthesis of an 8-lane dj_cnu alone (ideal clock, slow corner) that path
-  grew from 0.54 ns to 1.82 ns, and the offset fans out to every lane, so the
-  partition's port budget for `min2_o` (the logic class of the constraint
-  file) may not hold in layout. `make synth` of the whole block meets 96 MHz
-  with it.
+- The partition is laid out with the approximate second minimum at 4 lanes
+  only (PASS, layout table). Its worst setup path there runs from the stage X
+  context register through the offset adder to `min2_o` (+0.2086 ns). At the
+  shipped 80 lanes one offset register and one approximate flag per partition
+  drive the adders of all 480 row lanes, twenty times the load of the 4-lane
+  layout, and that path has not been timed with wires at that size. `make
+  synth` of the whole block meets 96 MHz with it, with wire-load estimates and
+  an ideal clock. Copies of the stage X offset and flag per block row, kept
+  apart in synthesis, would cut that fan-out.
+- The offset adder of each lane reads min1 in every pass, so it also switches
+  in exact passes, where its result is not used. The activity tests count
+  enables only, and no switching-activity power figure exists for either check
+  node.
