@@ -58,11 +58,6 @@ endif
 ifeq ($(PNR_UNIT),dj_llrin)
 export CORE_UTILIZATION = 40
 endif
-# dj_codetab with the check-node word stopped on the same heap underflow in that repair, so it
-# skips the repair after global routing.
-ifeq ($(PNR_UNIT),dj_codetab)
-export SKIP_INCREMENTAL_REPAIR = 1
-endif
 # dj_out failed global routing with congestion at 40% around its macro field, so it gets
 # more room for the routes between its 12 macros and the pins of its 320-bit hard-decision port.
 ifeq ($(PNR_UNIT),dj_out)
@@ -72,6 +67,11 @@ endif
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
 export CORE_MARGIN = 25
 export PLACE_DENSITY = 0.60
+# dj_codetab with the check-node word stopped on the heap underflow of the global router (GRT-0183)
+# in the repair after global routing at a density of 0.60, so its cells are placed at 0.62.
+ifeq ($(PNR_UNIT),dj_codetab)
+export PLACE_DENSITY = 0.62
+endif
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
 # The exchange units carry more pins than every second track of the die edges can take

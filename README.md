@@ -264,6 +264,7 @@ the unit's row.
 | dj_codetab | shipped | f6aeb4d (its clock tree option `-balance_levels` is obsolete and had no effect) | finished in 246 min: 26,212 cells, 28 macros, routed, no router violation, FAIL | -0.5717 ns from the generator read register to `gen_rd_data_o[379]` | -0.1560 ns from a parameter register to `code_o[295]` | +0.4073 ns, +0.6827 ns | 2.340 ns, 1.344 ns |
 | dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60 | stopped after 18 min by the global router (GRT-0183, a heap underflow in its maze router) in the repair that follows global routing, no result | | | | |
 | dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60, without the repair that follows global routing | finished in 71 min: 26,577 cells, 28 macros, routed, no router violation, FAIL | -2.4239 ns from `enc_acquire_code_i[2]` to a bank reference count | -0.2197 ns from a parameter register to `code_o[1018]` | -2.3608 ns, +1.0386 ns | 2.139 ns, 1.205 ns |
+| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab and layout configuration), placement density 0.62 | stopped after 80 min in detailed routing (9th iteration, 277 router violations), no result. After the repair that follows global routing (estimated wiring): setup -1.04 ns from a parameter register to `code_o[870]`, whose clock arrives 3.33 ns after the clock pin against the 2.340 ns of the constraint file | | | | |
 | dj_llrin | 16 lanes | f6aeb4d | finished in 188 min: 21,041 cells, 12 macros, routed, 5 router violations, FAIL | -1.8570 ns from the column need register to the gearbox register | -0.1483 ns from a RAM read register to `llr_rd_data_o[219]` | +0.2110 ns, +0.8705 ns | 2.441 ns, 1.318 ns |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
@@ -282,7 +283,12 @@ from the hold repair.
 dj_codetab misses setup by 0.5717 ns at its generator read port and hold by
 0.1560 ns at its `code_o` port. Its register tree is seven levels deep beside a
 shallower macro tree, with 1.7 ns of skew after clock tree synthesis, so early
-port flops need hold delay and late ones lack setup. dj_llrin at 16 lanes
+port flops need hold delay and late ones lack setup. With the approximate
+second minimum (176 more flops) the global router stopped on a heap underflow
+in the repair that follows global routing. Without that repair the unit
+finished with setup missed by 2.4239 ns at an input port, and placed at
+density 0.62 with the repair it got past global routing with setup missed by
+1.04 ns at `code_o` (estimated wiring) and was stopped in detailed routing. dj_llrin at 16 lanes
 misses setup by 1.857 ns in its gearbox, where weak cells drive long nets
 around the macro pairs with transitions above 1 ns, and leaves 5 router
 violations. Each of these three units is listed in the known issues after its
@@ -319,8 +325,13 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   attempts, with their best figures: dj_out (three finished runs) missed hold
   by 0.0083 ns at `m_out_o` with hold repaired to 0.2 ns, and setup by
   0.1596 ns at its admission input with hold repaired to 0.4 ns; dj_codetab
-  misses setup by 0.5717 ns and hold by 0.1560 ns at its ports, from 1.7 ns of
-  clock skew between its register and macro trees; dj_llrin (16 lanes) misses
+  missed setup by 0.5717 ns and hold by 0.1560 ns at its ports on the release
+  1.0 RTL, from 1.7 ns of clock skew between its register and macro trees, and
+  with the approximate second minimum its only finished run (without the
+  repair that follows global routing, where the router stopped in an earlier
+  run) misses setup by 2.4239 ns and hold by 0.2197 ns, while a third run with
+  that repair was stopped in detailed routing at about -1.04 ns of estimated
+  setup slack; dj_llrin (16 lanes) misses
   setup by 1.857 ns in its gearbox and leaves 5 router violations. dj_jobq is
   repaired to 0.1 ns of hold instead of the shared 0.2 ns, because repair to
   0.2 ns stops the flow at its buffer limit on the hold loops of its queue
