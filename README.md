@@ -114,7 +114,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 23 min 7 s on an otherwise idle machine, clean clone, empty HOME (225 checks passed, none failed), of which 13 min 21 s in lint and the builds | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 32 min 9 s on an otherwise idle machine, clean clone, empty HOME (250 checks passed, none failed), of which 20 min 27 s in lint and the builds (target missed, see the known issues) | `.ci/run` |
 | CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
@@ -339,9 +339,14 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
+- CI takes 32 min 9 s on 8 cores, above the aim of 30 minutes. Lint and the
+  testbench builds take 20 min 27 s of it, against 13 min 21 s before the
+  approximate second minimum, and each testbench build of an 80-lane build now
+  takes about 10 minutes with two compile jobs.
 - The 2-core CI wall time (107 min 26 s, close to its limit of 120 minutes)
-  was taken on a loaded machine and on an older tree. No figure on an idle
-  2-core machine exists.
+  was taken on a loaded machine and on an older tree, before the approximate
+  second minimum made the builds longer. No figure of the present tree on 2
+  cores exists, so that limit may now be missed.
 - In one run of `.ci/run` on a machine loaded with layout runs, every elab
   check failed because its report held the count lines twice. The only way
   found to produce this is two runs writing into one build folder, which a
