@@ -877,7 +877,7 @@ Run time
 One schema build replaces a build per row, and the test runs are short, because
 the progress watchdog stops a row that hangs the design within seconds. In a
 CI run on an otherwise idle 8-core machine the mutant stage took 3 minutes
-19 seconds, most of it the schema build. Hierarchical
+10 seconds for the 35 rows, most of it the schema build. Hierarchical
 verilation of dj_part was not adopted, because the four partitions differ in
 their ``PART`` parameter, so each is converted and compiled as a block of its
 own. The compiler cache stays on for copies of their own, but it cannot help the
