@@ -791,12 +791,13 @@ KILLED             the test fails with the fault, by a check, an assertion or a
                    testbench watchdog in simulated cycles
 SURVIVED           the test passes, and the run fails
 KNOWN-SURVIVED     the test passes and the row is listed in
-                   ``dv/mutants/known_survivors.txt`` with its reason
-WAIVED             the test passes and the waiver column gives a reason (two rows at most)
+                   ``dv/mutants/known_survivors.txt``, whose reason the line repeats
+WAIVED             the test passes and the waiver column gives a reason (two rows at
+                   most, and a third waived row fails the run)
 TIMEOUT            the wall-clock limit of 900 s per test ran out, which is no kill and
                    fails the run
 KNOWN-TIMEOUT      the wall-clock limit ran out and the row is listed in
-                   ``dv/mutants/known_survivors.txt`` with its reason
+                   ``dv/mutants/known_survivors.txt``, whose reason the line repeats
 NOBUILD            the copy of its own did not build, which is no kill
 GONE               the line is no longer in the file
 FAIL               the test fails on the unmutated design, and the run fails
@@ -817,9 +818,12 @@ wall-clock limit or a copy that does not build is not. Where the first test of a
 row missed the fault, the row names a test that catches it, for example
 ``out_stall_full`` for M22 and ``shortened`` for M17.
 
-Each run ends with one line that counts the rows of every verdict. The README,
-section Measured results, gives the check totals of the latest CI run, in which
-every killed row is a passed check and every surviving row a failed one.
+Each run ends with one line that counts the rows of every verdict, known
+survivors and known time-outs apart from the others. The README, section
+Measured results, gives the check totals of the latest CI run, in which every
+killed row is a passed check and every surviving row a failed one. A known
+survivor or known time-out is neither, so it is reported without failing the
+run, and it is never counted as a kill.
 
 Release 1.1 adds four rows drawn by ``dv/mutants/draw.sh`` from the lines that
 the approximate second minimum changed (``DRAW_SINCE`` set to the release 1.0

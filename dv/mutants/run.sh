@@ -225,7 +225,14 @@ xargs -P "$jobs" -n 1 -d '\n' "$self" --one "$out" < "$queue" > "$raw"
 grep '^TEST ' "$raw" | sort
 results=$out/results.txt
 : > "$results"
-known_ids=$(grep -v '^#' dv/mutants/known_survivors.txt 2> /dev/null | cut -f1 | paste -sd'|')
+declare -A known=()
+if [ -f dv/mutants/known_survivors.txt ]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z "$id" || "$id" == \#* ]] && continue
+    known[$id]=${reason:-no reason given}
+  done < dv/mutants/known_survivors.txt
+fi
+unjudged='^MUTANT [^ ]+ (SURVIVED|TIMEOUT) \((.*)\)$'
 while IFS=$'\t' read -r id unit test seed waiver; do
   if grep -q "^$id GONE " "$plan"; then
     echo "MUTANT $id GONE ($(grep -m1 "^$id GONE " "$plan" | cut -d' ' -f3-))"
@@ -239,22 +246,35 @@ while IFS=$'\t' read -r id unit test seed waiver; do
   else
     line=$(grep -m1 "^MUTANT $id " "$raw")
     [ -n "$line" ] || line="MUTANT $id FAIL (no result)"
-    # survivors listed in known_survivors.txt are reported as known issues
-    sed -E "s/^MUTANT (${known_ids:-none}) (SURVIVED|TIMEOUT)/MUTANT \1 KNOWN-\2/" <<< "$line"
+    # A listed survivor is a known issue. Its verdict is neither KILLED nor SURVIVED, so CI
+    # counts it neither as a kill nor as a failure.
+    if [ -n "${known[$id]+listed}" ] && [[ "$line" =~ $unjudged ]]; then
+      line="MUTANT $id KNOWN-${BASH_REMATCH[1]} (${BASH_REMATCH[2]}, known survivor: ${known[$id]})"
+    fi
+    echo "$line"
   fi
 done <<< "$rows" | tee "$results"
 
-count() { grep -c "^MUTANT \S* $1" "$results"; }
+count() { awk -v verdict="$1" '$1 == "MUTANT" && $3 == verdict { n++ } END { print n + 0 }' "$results"; }
 killed=$(count KILLED)
 survived=$(count SURVIVED)
+known_survived=$(count KNOWN-SURVIVED)
 timeouts=$(count TIMEOUT)
+known_timeouts=$(count KNOWN-TIMEOUT)
 waived=$(count WAIVED)
 nobuild=$(count NOBUILD)
 gone=$(count GONE)
 failed=$(count FAIL)
 known_failing_rows=$(count KNOWN-FAIL)
-echo "mutants: $killed killed, $survived survived, $timeouts timed out, $waived waived," \
+
+overwaived=0
+if [ "$waived" -gt 2 ]; then
+  echo "MUTANT waivers FAIL ($waived rows waived, two at most)"
+  overwaived=1
+fi
+echo "mutants: $killed killed, $survived survived, $known_survived known survived," \
+  "$timeouts timed out, $known_timeouts known timed out, $waived waived," \
   "$nobuild not built, $gone gone, $failed not run (test fails unmutated)," \
   "$known_failing_rows waiting for a known-failing test," \
   "$(wc -l <<< "$rows") selected, $(($(date +%s) - started))s"
-[ $((survived + timeouts + failed)) -eq 0 ]
+[ $((survived + timeouts + failed + overwaived)) -eq 0 ]
