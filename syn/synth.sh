@@ -27,14 +27,10 @@ for file in "$stdcell" "$stdcell_fast" "${lefs[@]}"; do
   [ -f "$file" ] || fail "missing $file"
 done
 
-# The macros the RAM wrappers can instantiate come from the kit model list of the RAM test. Its
-# behavioural cores are simulation models behind the macros and have no liberty or LEF, so they
-# are left out.
+# SRAM macros
 source dv/unit/ram/sram_models.sh
-macros=()
-for model in "${sram_models[@]}"; do
-  [[ $model == *_core_behavioral* ]] || macros+=("$model")
-done
+macros=("${sram_macros[@]}")
+[ "${#macros[@]}" -gt 0 ] || fail "no SRAM macros in syn/sram_macros.txt"
 macro_libs=()
 macro_libs_fast=()
 for macro in "${macros[@]}"; do

@@ -24,15 +24,10 @@ export REMOVE_ABC_BUFFERS = 1
 
 # SRAM macros the RAM wrappers can instantiate
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = \
-  RM_IHPSG13_2P_64x32_c2 \
-  RM_IHPSG13_2P_256x32_c2_bm_bist \
-  RM_IHPSG13_2P_512x32_c2_bm_bist \
-  RM_IHPSG13_2P_1024x32_c2_bm_bist \
-  RM_IHPSG13_1P_64x64_c2_bm_bist \
-  RM_IHPSG13_1P_256x64_c2_bm_bist \
-  RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
+SRAM_MACROS := $(shell sed -e 's/\#.*//' $(PNR_ROOT)/syn/sram_macros.txt)
+ifeq ($(strip $(SRAM_MACROS)),)
+$(error no SRAM macros in $(PNR_ROOT)/syn/sram_macros.txt)
+endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)

@@ -1,15 +1,12 @@
-# every macro the RAM wrappers can place, with the behavioural cores behind them
+# every macro the RAM wrappers can place, then the behavioural cores behind the kit models
+sram_macros=()
+if [ -r syn/sram_macros.txt ]; then
+  mapfile -t sram_macros < <(sed -e 's/#.*//' -e 's/[[:space:]]//g' -e '/^$/d' syn/sram_macros.txt)
+fi
 sram_models=(
-  RM_IHPSG13_2P_64x32_c2
-  RM_IHPSG13_2P_256x32_c2_bm_bist
-  RM_IHPSG13_2P_512x32_c2_bm_bist
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
+  "${sram_macros[@]}"
   RM_IHPSG13_2P_core_behavioral_ideal
   RM_IHPSG13_2P_core_behavioral_bm_bist_ideal
-  RM_IHPSG13_1P_64x64_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist
-  RM_IHPSG13_1P_512x64_c2_bm_bist
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
   RM_IHPSG13_1P_core_behavioral_bm_bist
 )
 
@@ -19,6 +16,7 @@ find_sram_models() {
   sram_dir=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
   sram_files=()
   sram_missing=()
+  [ "${#sram_macros[@]}" -gt 0 ] || sram_missing+=("macro list syn/sram_macros.txt")
   for model in "${sram_models[@]}"; do
     if [ -f "$sram_dir/$model.v" ]; then
       sram_files+=("$sram_dir/$model.v")
