@@ -20,9 +20,12 @@ class dj_approx_tests;
   localparam int LOW_BITS = 1;
   localparam int OLD_DEFAULT = 2;
   localparam int NEW_DEFAULT = 3;
-  dj_job first_q[$];
-  dj_job second_q[$];
-  int kind_q[$];
+  typedef struct {
+    dj_job first;
+    dj_job second;
+    int kind;
+  } job_pair_t;
+  job_pair_t pair_q[$];
   int unsigned apart[4][2];
   int unsigned alike[4][2];
 
@@ -218,9 +221,7 @@ class dj_approx_tests;
   endfunction
 
   function void pair_up(int kind, dj_job first, dj_job second);
-    first_q.push_back(first);
-    second_q.push_back(second);
-    kind_q.push_back(kind);
+    pair_q.push_back('{first: first, second: second, kind: kind});
   endfunction
 
   // the same frame as an exact and an approximate job of one mode
@@ -250,16 +251,15 @@ class dj_approx_tests;
   endfunction
 
   function void compare_pairs();
-    foreach (first_q[n]) begin
+    while (pair_q.size() > 0) begin
+      job_pair_t pair;
       bit full;
-      if (!first_q[n].paired || !second_q[n].paired) tb_fail("paired job never given its frame");
-      full = full_of(first_q[n]);
-      if (results_differ(first_q[n], second_q[n])) apart[kind_q[n]][full]++;
-      else alike[kind_q[n]][full]++;
+      pair = pair_q.pop_front();
+      if (!pair.first.paired || !pair.second.paired) tb_fail("paired job never given its frame");
+      full = full_of(pair.first);
+      if (results_differ(pair.first, pair.second)) apart[pair.kind][full]++;
+      else alike[pair.kind][full]++;
     end
-    first_q.delete();
-    second_q.delete();
-    kind_q.delete();
   endfunction
 
   // a model result that differs within a pair, so that the stimulus can tell the two apart
@@ -382,9 +382,7 @@ class dj_approx_tests;
     tally();
     env.reset_block(cycles);
     tallied = 0;
-    first_q.delete();
-    second_q.delete();
-    kind_q.delete();
+    pair_q.delete();
   endtask
 
   // random jobs with every check value over the loaded slots
