@@ -15,7 +15,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # where the unit has no such run. The final report times every run against its own routed
 # tree as well.
 set latencies {
-  dj_regs    {0.605 0.277}
+  dj_regs    {0.586 0.261}
   dj_codetab {2.340 1.344}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}

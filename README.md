@@ -266,6 +266,8 @@ the unit's row.
 | dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60, without the repair that follows global routing | finished in 71 min: 26,577 cells, 28 macros, routed, no router violation, FAIL | -2.4239 ns from `enc_acquire_code_i[2]` to a bank reference count | -0.2197 ns from a parameter register to `code_o[1018]` | -2.3608 ns, +1.0386 ns | 2.139 ns, 1.205 ns |
 | dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab and layout configuration), placement density 0.62 | stopped after 80 min in detailed routing (9th iteration, 277 router violations), no result. After the repair that follows global routing (estimated wiring): setup -1.04 ns from a parameter register to `code_o[870]`, whose clock arrives 3.33 ns after the clock pin against the 2.340 ns of the constraint file | | | | |
 | dj_llrin | 16 lanes | f6aeb4d | finished in 188 min: 21,041 cells, 12 macros, routed, 5 router violations, FAIL | -1.8570 ns from the column need register to the gearbox register | -0.1483 ns from a RAM read register to `llr_rd_data_o[219]` | +0.2110 ns, +0.8705 ns | 2.441 ns, 1.318 ns |
+| dj_regs | shipped | d5af58b | finished in 15 min: 769 cells, routed, 1 router violation (Metal3 spacing between the clock net and `axil_req_i[9]` beside the clock pin), FAIL | +0.0801 ns | +0.1010 ns | +4.3312 ns, +0.2193 ns | 0.576 ns, 0.246 ns |
+| dj_regs | shipped | 06ef828, clock pin placed alone | finished in 15 min: 769 cells, routed, no router violation, PASS | +0.1152 ns | +0.1085 ns | +4.2967 ns, +0.2374 ns | 0.586 ns, 0.261 ns |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
 lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
