@@ -25,8 +25,8 @@ Build      Lanes Partitions Message bits Use
 ship       80    4          5            shipped
 p2         80    2          5            test build
 z64        64    4          5            test build
-m4         80    4          4            test build
-m6         80    4          6            test build
+m4         80    2          4            test build
+m6         80    2          6            test build
 gate       32    2          5            gate-level checks
 ========== ===== ========== ============ ====================================
 

@@ -62,7 +62,7 @@ package dj_pkg;
 
   localparam dj_cfg_t DJ_CFG_M4 = '{
       lanes: 80,
-      parts: 4,
+      parts: 2,
       msg_w: 4,
       max_mb: 6,
       max_nb: 72,
@@ -76,7 +76,7 @@ package dj_pkg;
 
   localparam dj_cfg_t DJ_CFG_M6 = '{
       lanes: 80,
-      parts: 4,
+      parts: 2,
       msg_w: 6,
       max_mb: 6,
       max_nb: 72,
