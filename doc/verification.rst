@@ -1364,8 +1364,11 @@ each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
 proof passed in 243 s. The dj_out time is that of the proof with the local
 reset stage of dj_out, run alone on an idle machine; at a load average of about
-23 the same proof took 674 s. The tabwait times are from a later ``make formal`` run
-at a load average of about 20, where the cover runs took 119 s and 71 s. The
+23 the same proof took 674 s. Restricted to two cores that other jobs also used,
+with two runs at once, the whole target took 4 minutes 18 seconds, of which
+252 s in the dj_out proof, and every other run took at most 34 s. The tabwait
+times are from a later ``make formal`` run at a load average of about 20, where
+the cover runs took 119 s and 71 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
@@ -1453,8 +1456,8 @@ par_take_offered      tabwait  dj_enc_out takes the parity only when it is offer
 par_free_after_take   tabwait  dj_enc_out frees the fix register only after taking its parity
 ===================== ======== ===============================================================
 
-``make formal`` runs ``dv/formal/run.sh``, at most four SymbiYosys runs at once
-(``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
+``make formal`` runs ``dv/formal/run.sh`` with one SymbiYosys run per core, at
+most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
 per proof. A failed assertion, an unreached cover, an undecided proof or a run
 past ``FORMAL_TIMEOUT`` (600 s) fails the target. ``FORMAL_RTL`` names another
 RTL folder for the run, so that a planted fault can be checked on a copy.
