@@ -31,10 +31,10 @@ all: lint elab test
 jobs_within = $(shell awk -v need=$(1) -v cores=$$(nproc) '/^MemAvailable/ { \
   n = int($$2 / 1024 / need); if (n > cores) n = cores; if (n < 1) n = 1; print n }' /proc/meminfo)
 
-# A Verilator conversion peaks near 1.5 GB. A testbench build compiling with two jobs at -O2 can
-# reach 3 GB, because Verilator then writes the model into two large files.
+# A Verilator conversion peaks near 1.5 GB. The testbench builds compile their object files as
+# jobs of the same pool, each below 1.2 GB on p2 and larger on the 4-partition builds.
 LINT_JOBS ?= $(call jobs_within,1500)
-TB_BUILD_POOL ?= $(call jobs_within,3000)
+TB_BUILD_POOL ?= $(call jobs_within,2000)
 LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint:

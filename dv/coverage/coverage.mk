@@ -10,8 +10,7 @@ COV_RUNS := $(filter-out $(foreach t,$(TB_KNOWN_FAILING),ship/$(t)/%),$(filter s
 
 # Toggle coverage is left out, because the target is lines and branches and toggle points on the
 # wide lane vectors would slow every test.
-COV_BUILD_JOBS ?= 2
-COV_VERILATOR := $(TB_VERILATOR) --build-jobs $(COV_BUILD_JOBS) --coverage-line --coverage-user
+COV_CONVERT := $(TB_CONVERT) --coverage-line --coverage-user
 
 .PHONY: coverage coverage-build
 
@@ -20,8 +19,9 @@ coverage-build: $(COV_WRAPPER)
 $(COV_BINARY): $(TB_DEPS) dv/coverage/dj_cov.vlt dv/coverage/dj_tb_cover.sv
 	@mkdir -p $(COV_TB_DIR)/ship
 	@start=$$(date +%s); \
-	if $(COV_VERILATOR) +define+DJ_CFG_SHIP -Mdir $(COV_TB_DIR)/ship/obj -o ../dj_tb_cov \
-	    $(COV_SOURCES) $(TB_DIR)/dj_model_bridge.c > $(COV_TB_DIR)/ship/build.log 2>&1; \
+	if $(COV_CONVERT) +define+DJ_CFG_SHIP -Mdir $(COV_TB_DIR)/ship/obj -o ../dj_tb_cov \
+	    $(COV_SOURCES) $(TB_DIR)/dj_model_bridge.c > $(COV_TB_DIR)/ship/build.log 2>&1 \
+	  && $(MAKE) -C $(COV_TB_DIR)/ship/obj $(TB_COMPILE_FLAGS) >> $(COV_TB_DIR)/ship/build.log 2>&1; \
 	then echo "CHECK coverage-build PASS ($$(( $$(date +%s) - start )) s)"; \
 	else echo "CHECK coverage-build FAIL"; grep -E '%(Error|Warning)' $(COV_TB_DIR)/ship/build.log | head -30; \
 	  rm -f $@; exit 1; fi

@@ -14,6 +14,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
 TB_JOBS ?= $(shell nproc)
 TB_BUILD_JOBS ?= 0
+TB_OUTPUT_GROUPS ?= 8
 
 # DECLFILENAME: the package, interface and monitors share files by design
 # UNUSEDSIGNAL, UNUSEDPARAM: the testbench reads only part of the package types
@@ -22,13 +23,22 @@ TB_BUILD_JOBS ?= 0
 # UNDRIVEN: class members set by other classes are not seen as driven
 # BLKSEQ: testbench processes on clock edges use blocking assignments
 # SYNCASYNCNET: the testbench samples rst_n on clock edges, the RTL uses it asynchronously
-# OPT_FAST: the model code is compiled at -O2 instead of Verilator's -Os, which leaves the
-# wide-word helpers out of line
-TB_VERILATOR := verilator --binary --timing --assert -Wall \
+TB_VERILATOR_FLAGS := --timing --assert -Wall \
   -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-VARHIDDEN -Wno-MULTIDRIVEN -Wno-UNDRIVEN -Wno-BLKSEQ \
   -Wno-SYNCASYNCNET \
-  --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module dj_tb_top -I$(TB_DIR) --build-jobs $(TB_BUILD_JOBS) \
-  -MAKEFLAGS OPT_FAST=-O2
+  --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module dj_tb_top -I$(TB_DIR) \
+  --output-groups $(TB_OUTPUT_GROUPS)
+
+# OPT_FAST: the model code is compiled at -O2 instead of Verilator's -Os, which leaves the
+# wide-word helpers out of line
+TB_VERILATOR := verilator --binary $(TB_VERILATOR_FLAGS) --build-jobs $(TB_BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O2
+
+# The testbench builds convert first and then compile with make of their own. Under a parallel
+# make that compile joins its job pool, so the object files of every build share the cores.
+# Alone, it takes TB_BUILD_JOBS jobs, all cores for 0.
+TB_CONVERT := verilator --cc --exe --main $(TB_VERILATOR_FLAGS)
+TB_COMPILE_FLAGS = --no-print-directory -f Vdj_tb_top.mk OPT_FAST=-O2 \
+  $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(if $(filter 0,$(TB_BUILD_JOBS)),$(shell nproc),$(TB_BUILD_JOBS)))
 
 # CI: every test but the p2-only ones on the shipped build with seed 1, the datapath and corner
 # tests on p2 with seed 2 and again on one of the other test builds with seed 3
@@ -70,23 +80,22 @@ tb-build: $(TB_BUILD_DIR)/$(or $(BUILD),ship)/dj_tb
 
 $(TB_BUILD_DIR)/%/dj_tb: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD_DIR)/$*
-	@if $(TB_VERILATOR) +define+$(CFG_$*) -Mdir $(TB_BUILD_DIR)/$*/obj -o ../dj_tb \
-	    $(RTL_FILES) $(TB_SOURCES) $(TB_DIR)/dj_model_bridge.c > $(TB_BUILD_DIR)/$*/build.log 2>&1; \
+	@if $(TB_CONVERT) +define+$(CFG_$*) -Mdir $(TB_BUILD_DIR)/$*/obj -o ../dj_tb \
+	    $(RTL_FILES) $(TB_SOURCES) $(TB_DIR)/dj_model_bridge.c > $(TB_BUILD_DIR)/$*/build.log 2>&1 \
+	  && $(MAKE) -C $(TB_BUILD_DIR)/$*/obj $(TB_COMPILE_FLAGS) >> $(TB_BUILD_DIR)/$*/build.log 2>&1; \
 	then echo "CHECK tb-build-$* PASS"; \
 	else echo "CHECK tb-build-$* FAIL"; grep -E '%(Error|Warning)' $(TB_BUILD_DIR)/$*/build.log | head -30; \
 	  rm -f $@; exit 1; fi
 
 TB_BINARIES := $(foreach b,$(BUILDS),$(TB_BUILD_DIR)/$(b)/dj_tb)
 
-# builds at once as memory allows, each compiling with two jobs
 tb-build-all:
-	@$(MAKE) --no-print-directory -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 $(TB_BINARIES)
+	@$(MAKE) --no-print-directory -j$(TB_BUILD_POOL) $(TB_BINARIES)
 
 # Lint, the testbench builds and the coverage build share one job pool. The coverage build goes
 # first and the other builds next, because they take longest.
 lint-tb-build:
-	@$(MAKE) --no-print-directory -k -j$(TB_BUILD_POOL) TB_BUILD_JOBS=2 coverage-build $(TB_BINARIES) \
-	  $(LINT_CHECKS)
+	@$(MAKE) --no-print-directory -k -j$(TB_BUILD_POOL) coverage-build $(TB_BINARIES) $(LINT_CHECKS)
 
 SPEED_TEST ?= random
 SPEED_SEED ?= 1
