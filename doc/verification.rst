@@ -584,7 +584,10 @@ runs every test on every build with seeds 1 to 3. A test whose check cannot
 run on a build ends with the verdict SKIP and its reason (throughput_long on a
 build of fewer than 73 lanes), which the matrix counts apart from passes and
 which fails CI. The throughput tests check their limits only at 4 partitions
-and report the measured figure on the other builds.
+and report the measured figure on the other builds. The test builds p2, m4 and
+m6 have 2 partitions of 80 lanes and z64 has 4 partitions of 64 lanes (interface
+specification, section Build parameters), so only the shipped build has 4
+partitions of 80 lanes.
 
 ===== ==== ==========================================================================
 Build Seed Tests in CI
@@ -1268,16 +1271,18 @@ Setting                                  Reason
 ``OPENBLAS_NUM_THREADS=1``               NumPy's OpenBLAS otherwise starts a busy-waiting
                                          thread per core in every model process, which
                                          took about a third of the wall time of a test
-``-MAKEFLAGS OPT_FAST=-O2``              inlines the wide-word helpers, about 12 % less
+``OPT_FAST=-O2``                         inlines the wide-word helpers, about 12 % less
                                          simulator CPU time for about 12 % more compile
                                          time
+``--output-groups 8``                    the model compiles as eight groups of files, which
+                                         on p2 took 10 % less compile time than two groups
+                                         and at most 1.2 GB per compiler instead of 1.8 GB
 assertions and initial state             ``--assert``, ``--x-assign unique`` and
                                          ``--x-initial unique`` are kept
 no ``--threads``                         CI runs one test per core
-no ccache for the testbench builds       Verilator writes the model into as many large
-                                         files as there are build jobs, and any RTL edit
-                                         changes them, so only the runtime library
-                                         (about 19 s of CPU per build) could hit
+no ccache for the testbench builds       any RTL edit changes every group of files, so
+                                         only the runtime library (about 10 s of CPU per
+                                         build) could hit
 ======================================== ==================================================
 
 ============================================ =============== ===============
@@ -1294,10 +1299,15 @@ the CI time limits it served are met. The remaining time is in the datapath
 evaluation itself.
 
 Lint, the five testbench builds and the coverage build run in one job pool
-(``make lint-tb-build``), sized to the cores and to the available memory at
-3 GB per job, the peak of one testbench build compiling with two jobs at
-``-O2``. ``make lint`` alone counts 1.5 GB per job, the peak of one Verilator
-conversion.
+(``make lint-tb-build``) of one job per core, or fewer where the available
+memory is short of 2 GB per job. A testbench build converts as one job and then
+compiles its object files with a make of its own, which takes its jobs from the
+same pool. The pool therefore never runs more compilers than cores, and the
+groups of the large builds spread over whichever cores are free. A build made
+alone compiles with ``TB_BUILD_JOBS`` jobs (all cores for 0). ``make lint``
+alone counts 1.5 GB per job, the peak of one Verilator conversion. The test
+runs and the coverage runs (``TB_JOBS``), the proofs and the mutant runs are
+also one per core, the proofs at most four at once.
 ``.ci/run`` prints a ``TIME`` line with the wall time of each stage and of the
 whole run.
 
