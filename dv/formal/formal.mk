@@ -2,8 +2,8 @@
 
 .PHONY: formal
 
-# One proof per core, at most four at once. With four on two cores the dj_out proof would come
-# close to its time limit.
+# One run per core, at most four at once. More runs than cores would stretch the dj_out proof
+# towards its time limit.
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
 
 formal:
