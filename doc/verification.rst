@@ -584,7 +584,10 @@ runs every test on every build with seeds 1 to 3. A test whose check cannot
 run on a build ends with the verdict SKIP and its reason (throughput_long on a
 build of fewer than 73 lanes), which the matrix counts apart from passes and
 which fails CI. The throughput tests check their limits only at 4 partitions
-and report the measured figure on the other builds.
+and report the measured figure on the other builds. The test builds p2, m4 and
+m6 have 2 partitions of 80 lanes and z64 has 4 partitions of 64 lanes (interface
+specification, section Build parameters), so only the shipped build has 4
+partitions of 80 lanes.
 
 ===== ==== ==========================================================================
 Build Seed Tests in CI
@@ -1272,16 +1275,18 @@ Setting                                  Reason
 ``OPENBLAS_NUM_THREADS=1``               NumPy's OpenBLAS otherwise starts a busy-waiting
                                          thread per core in every model process, which
                                          took about a third of the wall time of a test
-``-MAKEFLAGS OPT_FAST=-O2``              inlines the wide-word helpers, about 12 % less
+``OPT_FAST=-O2``                         inlines the wide-word helpers, about 12 % less
                                          simulator CPU time for about 12 % more compile
                                          time
+``--output-groups 8``                    the model compiles as eight groups of files, which
+                                         on p2 took 10 % less compile time than two groups
+                                         and at most 1.2 GB per compiler instead of 1.8 GB
 assertions and initial state             ``--assert``, ``--x-assign unique`` and
                                          ``--x-initial unique`` are kept
 no ``--threads``                         CI runs one test per core
-no ccache for the testbench builds       Verilator writes the model into as many large
-                                         files as there are build jobs, and any RTL edit
-                                         changes them, so only the runtime library
-                                         (about 19 s of CPU per build) could hit
+no ccache for the testbench builds       any RTL edit changes every group of files, so
+                                         only the runtime library (about 10 s of CPU per
+                                         build) could hit
 ======================================== ==================================================
 
 ============================================ =============== ===============
@@ -1298,10 +1303,15 @@ the CI time limits it served are met. The remaining time is in the datapath
 evaluation itself.
 
 Lint, the five testbench builds and the coverage build run in one job pool
-(``make lint-tb-build``), sized to the cores and to the available memory at
-3 GB per job, the peak of one testbench build compiling with two jobs at
-``-O2``. ``make lint`` alone counts 1.5 GB per job, the peak of one Verilator
-conversion.
+(``make lint-tb-build``) of one job per core, or fewer where the available
+memory is short of 2 GB per job. A testbench build converts as one job and then
+compiles its object files with a make of its own, which takes its jobs from the
+same pool. The pool therefore never runs more compilers than cores, and the
+groups of the large builds spread over whichever cores are free. A build made
+alone compiles with ``TB_BUILD_JOBS`` jobs (all cores for 0). ``make lint``
+alone counts 1.5 GB per job, the peak of one Verilator conversion. The test
+runs and the coverage runs (``TB_JOBS``), the proofs and the mutant runs are
+also one per core, the proofs at most four at once.
 ``.ci/run`` prints a ``TIME`` line with the wall time of each stage and of the
 whole run.
 
@@ -1368,8 +1378,11 @@ each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
 proof passed in 243 s. The dj_out time is that of the proof with the local
 reset stage of dj_out, run alone on an idle machine; at a load average of about
-23 the same proof took 674 s. The tabwait times are from a later ``make formal`` run
-at a load average of about 20, where the cover runs took 119 s and 71 s. The
+23 the same proof took 674 s. Restricted to two cores that other jobs also used,
+with two runs at once, the whole target took 4 minutes 18 seconds, of which
+252 s in the dj_out proof, and every other run took at most 34 s. The tabwait
+times are from a later ``make formal`` run at a load average of about 20, where
+the cover runs took 119 s and 71 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
@@ -1457,8 +1470,8 @@ par_take_offered      tabwait  dj_enc_out takes the parity only when it is offer
 par_free_after_take   tabwait  dj_enc_out frees the fix register only after taking its parity
 ===================== ======== ===============================================================
 
-``make formal`` runs ``dv/formal/run.sh``, at most four SymbiYosys runs at once
-(``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
+``make formal`` runs ``dv/formal/run.sh`` with one SymbiYosys run per core, at
+most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
 per proof. A failed assertion, an unreached cover, an undecided proof or a run
 past ``FORMAL_TIMEOUT`` (600 s) fails the target. ``FORMAL_RTL`` names another
 RTL folder for the run, so that a planted fault can be checked on a copy.
