@@ -551,6 +551,35 @@ spec_stats_clear     a statistics clear accepted from 4 cycles before to 14 cycl
                      the last beat of a job, with an earlier job counted. Every counter
                      reads zero or the job alone, all alike, and the clear removes the
                      job from one offset on
+race_admit           jobs that end right after admission (noiseless frames stopping at   ordering
+                     iteration 1, limit 1 and reject jobs) mixed with jobs of limit 16
+                     to 31 at 0 to 1.5 dB. First in eight groups that find the block
+                     idle, each first job held to the latency bound, then 48 jobs under
+                     decoded-stream backpressure with random completion entries and
+                     pops, then a full completion queue that holds the next job needing
+                     an entry for 2,500 cycles while eight jobs are admitted behind it.
+                     At least 20 one-iteration, 8 long and 10 reject jobs, and twice a
+                     one-iteration job decoded ahead of the long job pushed before it
+race_intake          every project code that loads on the build and two shortened and    targets
+                     punctured versions, in batches pushed ahead of their frames. Frames
+                     back to back or with random TVALID gaps, short and long frames, and
+                     one to three stray beats between frames, with and without
+                     decoded-stream backpressure. Intake of a 2,048-bit and a 5,256-bit
+                     frame with the source always valid and the decoder idle, from the
+                     first beat's transfer to the last, must stay below ``ceil(Nb /
+                     P)·8`` cycles
+race_table           jobs on two slots and codewords on two slots, one slot shared, with banks, table
+                     random backpressure on both outputs, while every word that the next
+                     code reads goes into the shared slot's shadow. Each write is
+                     answered as the model decides at its AW and W and is retried while
+                     the shadow is busy, and generator and dense-row writes are held to
+                     the code-table write wait. Six commits rotate three codes, each
+                     right after its last word (parameter word 0 or a shift), with a
+                     push offered in the cycle of the commit's response and a start beat
+                     offered in the cycle before it, in it or after it. Commits come
+                     between jobs, with jobs on the old bank, or right before a second
+                     commit. Each start beat and push is checked for the bank that the
+                     response cycle gives it, and TAB_STATUS after each commit
 ==================== =================================================================== =============
 
 The corner cases of the requirements map to tests as follows. Each runs on the

@@ -1,3 +1,4 @@
+`include "dj_tb_race_tests.svh"
 
 class dj_tests;
   dj_env env;
@@ -99,6 +100,7 @@ class dj_tests;
       dj_probe_enc_tests::start(env, enc_tests, name);
       "approx_interleave", "approx_offsets", "approx_ties", "approx_reset", "approx_random":
       dj_approx_tests::start(env, name);
+      "race_admit", "race_intake", "race_table": dj_race_tests::start(env, enc_tests, name);
       default: tb_fail({"unknown test ", name});
     endcase
   endtask

@@ -12,6 +12,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/dj_tb_env.svh $(TB_DIR)/dj_tb_tests.svh $(TB_
   $(TB_DIR)/dj_tb_probe_tests.svh $(TB_DIR)/dj_tb_probe_enc_tests.svh $(TB_DIR)/dj_tb_approx_tests.svh \
   dv/formal/dj_fv_tabwait_ports.svh \
   $(TB_DIR)/dj_model_bridge.c $(RTL_FILES)
+TB_DEPS += $(TB_DIR)/dj_tb_race_tests.svh
 TB_JOBS ?= 8
 TB_BUILD_JOBS ?= 0
 
