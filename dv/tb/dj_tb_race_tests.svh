@@ -404,6 +404,7 @@ class dj_race_tests;
         kind = (batch == 0 && n < 2) ? n + 1 : int'(urange(0, 5));
         if (kind == 1 && beats > 1) begin
           beats = int'(urange(1, beats - 1));
+          frames[n].noiseless = 0;
           short_frames++;
         end else if (kind == 2) begin
           beats += int'(urange(1, 4));
@@ -553,11 +554,17 @@ class dj_race_tests;
     end
   endtask
 
-  // every word the target code reads, in runs of random order, one chosen word held back
+  // Every word the target code reads, in runs of random order, one chosen word held back. Every
+  // shift of the shape is written, shortened columns included, because the decoder reads them.
+  function bit word_needed(dj_tab_code code, tab_word_t word);
+    if (word.region != 32'(TAB_SHIFT)) return tab.word_used(code, word);
+    return word.index / 128 < 32'(code.info.mb) && word.index % 128 < 32'(code.info.nb);
+  endfunction
+
   function void image_words(dj_tab_code code, tab_word_t last, ref tab_word_t words[$]);
     words.delete();
     foreach (code.words[w]) begin
-      if (!tab.word_used(code, code.words[w])) continue;
+      if (!word_needed(code, code.words[w])) continue;
       if (code.words[w].region == last.region && code.words[w].index == last.index) continue;
       words.push_back(code.words[w]);
     end
@@ -589,7 +596,7 @@ class dj_race_tests;
       if (!enc_pause && enc.driver.pending() < 2) begin
         void'(enc.send_new(enc_slots[urange(0, enc_slots.size() - 1)], chance(30) ? 15 : 0));
       end
-      env.wait_cycles(int'(urange(1, 8)));
+      env.wait_cycles(int'(urange(1, 60)));
     end
     feeders_running--;
   endtask
@@ -776,13 +783,15 @@ class dj_race_tests;
     // the bind rule at the response cycle, and the bank the testbench bound
     begin
       dj_code_info wanted;
+      longint unsigned taken;
       int at;
-      at = int'(longint'(word.first_cycle) - longint'(response));
-      wanted = (word.first_cycle >= response) ? new_code : old_code;
+      taken = word.first_cycle - 1;
+      at = int'(longint'(taken) - longint'(response));
+      wanted = (taken >= response) ? new_code : old_code;
       if (!start_offsets.exists(at)) start_offsets[at] = 0;
       start_offsets[at]++;
       $display("RACE table commit taken at cycle %0d, answered at %0d, start beat offered at %0d and taken at %0d, push taken at %0d",
-               commit_taken, response, start_at, word.first_cycle, push_taken);
+               commit_taken, response, start_at, taken, push_taken);
       if (word.code != wanted) begin
         tb_fail($sformatf("start beat taken %0d cycles from the commit's response bound to %s, the rule gives %s",
                           at, word.code.describe(), wanted.describe()));
@@ -832,12 +841,12 @@ class dj_race_tests;
     logic [31:0] errors;
     slot = 0;
     enc.start();
-    names = '{env.case_short, "c1920", "w4"};
+    names = '{env.smallest_case(), (parts() == 2) ? "s8" : "w4", env.case_short};
     foreach (names[n]) begin
       codes[n] = tab.image_of(names[n], "");
       if (!case_fits(codes[n].info)) tb_fail({"race_table needs ", codes[n].describe()});
     end
-    env.load_code(slot, names[0]);
+    env.load_code(slot, names[2]);
     env.load_code(1, env.smallest_case());
     env.load_code(2, "w4");
     enc_slots = '{0, 1};
@@ -866,7 +875,7 @@ class dj_race_tests;
       enc_feeder();
     join_none
 
-    current = 0;
+    current = 2;
     for (int round = 0; round < 6; round++) begin
       int target;
       dj_tab_code code;
@@ -876,7 +885,8 @@ class dj_race_tests;
       dj_code_info new_code;
       int offsets[4];
       int offset;
-      target = (current + 1 + round % 2) % 3;
+      target = (round == 2) ? 2 : round % 2;
+      if (target == current) target = (target + 1) % 3;
       code = tab.image_of(codes[target].case_name, "");
 
       // the image goes into the shadow while both feeders run, parameter word 0 or a shift last
