@@ -18,7 +18,7 @@ set latencies {
   dj_regs    {0.586 0.261}
   dj_codetab {2.340 1.344}
   dj_jobq    {0.663 0.300}
-  dj_stats   {0.594 0.284}
+  dj_stats   {0.593 0.281}
   dj_out     {1.709 0.808}
   dj_synd    {0.827 0.380}
   dj_sched   {0.403 0.182}
