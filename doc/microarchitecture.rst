@@ -260,6 +260,84 @@ Cycle       Submission push                              Completion post
                                                          entry
 =========== ============================================ ==============================================
 
+LLR intake
+----------
+
+dj_llrin registers the head job's code parameters in two staging cycles, forms
+the frame length ``T`` in the second, and only then raises TREADY for the
+opening beat, so the table multiplexer and the multiplies stay off the
+handshake. A frame opens on its TUSER beat into a free LLR buffer. Each beat is
+requantized to the message width and held in the beat register together with
+the number of its LLRs that belong to the frame (64, or fewer on the last beat).
+
+The gearbox holds up to 128 requantized LLRs more than the lane count (208 in
+the shipped build), the oldest at entry 0. In a cycle it can pop the block column at its
+head and append the beat register behind the entries that remain. The column
+walker runs one column ahead of the gearbox and holds the shape of the next
+column: its shortened lanes ``sh``, the number of entries it takes (``Z - q -
+sh`` for an information column, ``Z`` for a parity column) and its lane limit
+(``Z - q`` or ``Z``). A column is popped once the gearbox holds all of its
+entries, or with whatever is left once the last beat of the frame has been
+appended, which fills the missing LLRs of a short frame with zeros. The popped
+entries are lifted above the shortened lanes, which carry the largest positive
+message, and the lanes from the limit up are zero. Block column ``c`` is written
+to the RAM of partition ``c mod P`` at column slot ``c div P``.
+
+The moves of the gearbox are decided one cycle ahead. In every cycle the next
+count, the next head column and the next beat register are formed, and from
+them the pop and the append of the following cycle, the entries the pop takes
+and the base, which is the count left after the pop and the entry where the
+beat is placed. All four are registered, so both shifts and the placement
+start from flops. With the compare, the subtract and the shifts in one cycle,
+the path from the column's need to the gearbox register missed setup by
+1.857 ns in the 16-lane layout, where the gearbox nets run around the macro
+pairs. The placed word and its address are registered again in a write stage
+at each RAM, because the RAMs of the laid-out unit stand in columns along the
+side edges, away from the gearbox.
+
+For a column popped in cycle ``t``:
+
+========= ========================================================================
+Cycle     Work
+========= ========================================================================
+``t - 1`` pop, take, base and append of cycle ``t`` formed from the next register
+          values and registered
+``t``     the gearbox shifts down by the take and places the beat at the base; the
+          head word is lifted and masked and loaded into the write stage of its
+          partition with its address
+``t + 1`` the word is written; after the last column of a frame whose TLAST has
+          been seen, the frame's record is queued at the end of the cycle
+``t + 2`` the record is at the head of the queue (``frame_valid_o``), and dj_sched
+          may read the buffer from this cycle on
+========= ========================================================================
+
+A write lands at the end of its cycle, so every column of a frame is in the RAM
+before its record can be handed over. A reject job writes nothing, and its
+record is queued once TLAST has been seen.
+
+Within a frame TREADY is high when the beat register is empty or is appended in
+that cycle, and both terms are flops. A beat is appended while at most 64 entries more
+than the lane count are held, so with columns of 64 entries or more a beat is taken in
+every cycle. When the last beat of a frame is taken in cycle ``b`` and ``R``
+columns remain after it, the last column is popped in ``b + 1 + R`` and written
+in ``b + 2 + R``, and the next frame can open in ``b + 3 + R``. With ``Z = 64``
+or more ``R`` is at most 2, so a frame of the 2,048-bit code enters in at most
+36 cycles and one of the 5,256-bit code in at most 87, against 64 and 144 cycles
+of decoding at 8 iterations on 4 partitions.
+
+============================== ======================= ==========================
+Register                       Flops (shipped build)   Loaded
+============================== ======================= ==========================
+beat register                  320, a gate             every data beat
+gearbox                        1,040, a gate           pop or append
+count, pop, take, base, append 25                      every cycle
+walker and head column         72                      open and column load
+write stage, one per RAM       4 x 406, a gate each    pop into that partition
+============================== ======================= ==========================
+
+Only the write stage of the written partition is enabled, so the four copies
+cost area and no clock activity over a single register.
+
 Decoder pipeline
 ----------------
 
@@ -406,17 +484,19 @@ alone are listed below, with ``R`` the intake columns left after the beat and
 =================================================== ================================
 Step                                                Cycles
 =================================================== ================================
-last beat to the first column of the first pass     ``4 + R``, with ``1 <= R <= Nb``
+last beat to the first column of the first pass     ``5 + R``, with ``1 <= R <= Nb``
 passes, to the cycle after the last syndrome result ``iters·(C + 8)``
 decode result to the head of dj_out                 1
 output walk, read, alignment, gearbox, output beat  ``W + 4``, with ``1 <= W <= Kb + |F|``
 =================================================== ================================
 
-The sum is ``iters·(C + 8) + 9 + R + W``. With ``Nb <= 72``, ``Kb <= 71`` and
-``|F| <= 8`` the constant part is at most 160 cycles, which is the figure of
-the specification, and the specification's ``C + 10`` per iteration leaves two
-cycles of margin per pass. The reference codes need 12 cycles (``R = 1`` and
-``W = 2`` at ``Z = 73``). The worst case is a code with a small ``Z`` and 72
+The sum is ``iters·(C + 8) + 10 + R + W``. With ``Nb <= 72``, ``Kb <= 71`` and
+``|F| <= 8`` the constant part is at most 161 cycles, one more than the figure
+of the specification, because of the write stage of the intake. The
+specification's ``C + 10`` per iteration leaves two cycles of margin per pass,
+and a decodable job runs at least one pass, so the bound still holds. A reject
+job writes nothing, so its latency is unchanged. The reference codes need 13 cycles
+(``R = 1`` and ``W = 2`` at ``Z = 73``). The worst case is a code with a small ``Z`` and 72
 block columns, where both walks run over every column.
 
 Approximate second minimum

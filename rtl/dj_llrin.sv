@@ -72,6 +72,13 @@ module dj_llrin
     BUF_HELD
   } buf_e;
 
+  typedef struct packed {
+    logic [Z_W-1:0] sh;
+    logic [Z_W-1:0] need;
+    logic [Z_W-1:0] top;
+    logic           last;
+  } column_t;
+
   function automatic msg_t requantize(input logic signed [LLR_IN_W-1:0] llr,
                                       input logic [QSHIFT_W-1:0] shift);
     logic signed [LLR_IN_W:0] rounded;
@@ -87,6 +94,23 @@ module dj_llrin
       return -msg_t'(MSG_MAX);
     end
     return scaled[MSG_W-1:0];
+  endfunction
+
+  // shortened lanes, entries taken and lane limit of a block column
+  function automatic column_t column_shape(
+      input logic [NB_W-1:0] col, input logic [NSHORT_W-1:0] short_left, input logic [Z_W-1:0] z,
+      input logic [Z_W-1:0] zq, input logic [NB_W-1:0] kb, input logic [NB_W-1:0] nb);
+    column_t shape;
+    logic    info;
+    info     = (col < kb);
+    shape.sh = '0;
+    if (info) begin
+      shape.sh = (short_left >= NSHORT_W'(zq)) ? zq : Z_W'(short_left);
+    end
+    shape.need = info ? zq - shape.sh : z;
+    shape.top  = info ? zq : z;
+    shape.last = (col == nb - 1'b1);
+    return shape;
   endfunction
 
   // head job, staged in two steps
@@ -152,29 +176,35 @@ module dj_llrin
   logic                      beat_clk;
   beat_t                     beat_q;
 
-  // gearbox
+  // gearbox, with the moves of each cycle decided in the cycle before
   logic      [  COUNT_W-1:0] count_q;
   logic                      data_done_q;
-  logic                      append;
-  logic                      pop;
-  logic                      enough;
-  logic      [      Z_W-1:0] take;
-  logic      [  COUNT_W-1:0] base_pop;
-  logic      [  COUNT_W-1:0] base;
+  logic                      pop_q;
+  logic                      append_q;
+  logic      [      Z_W-1:0] take_q;
+  logic      [  COUNT_W-1:0] base_q;
   logic      [  COUNT_W-1:0] count_next;
+  logic                      data_done_next;
+  logic                      beat_valid_next;
+  logic                      col_valid_next;
+  logic      [      Z_W-1:0] need_next;
+  logic                      enough_next;
+  logic                      pop_next;
+  logic                      append_next;
   gear_t                     shifted;
   gear_t                     placed;
   gear_t                     gear_next;
   logic                      gear_clk;
   gear_t                     gear_q;
 
-  // column walker
+  // column walker, one column ahead of the gearbox
   logic      [     NB_W-1:0] walk_col_q;
   logic      [ NSHORT_W-1:0] short_left_q;
+  column_t                   walk_q;
   logic                      walk_pending;
   logic                      col_load;
-  logic                      walk_info;
-  logic      [      Z_W-1:0] walk_sh;
+  logic      [     NB_W-1:0] next_col;
+  logic      [ NSHORT_W-1:0] next_short_left;
   logic                      col_valid_q;
   logic      [     NB_W-1:0] col_index_q;
   logic      [      Z_W-1:0] col_sh_q;
@@ -188,9 +218,12 @@ module dj_llrin
   word_t                     lifted;
   logic      [    LANES-1:0] lifted_valid;
   word_t                     word;
-  logic                      write;
-  logic      [   PART_W-1:0] write_part;
-  logic      [   ADDR_W-1:0] write_addr;
+  logic      [   PART_W-1:0] word_part;
+  logic      [   ADDR_W-1:0] word_addr;
+
+  // write stage beside the RAMs
+  logic      [    PARTS-1:0] write_q;
+  logic                      write_last_q;
   logic      [   ADDR_W-1:0] read_addr;
 
   // buffers and records
@@ -260,7 +293,7 @@ module dj_llrin
   always_comb begin
     unique case (stream_q)
       STREAM_IDLE: s_llr_ready_o = can_open;
-      STREAM_DATA: s_llr_ready_o = !beat_valid_q || append;
+      STREAM_DATA: s_llr_ready_o = !beat_valid_q || append_q;
       STREAM_DROP: s_llr_ready_o = 1'b1;
       default:     s_llr_ready_o = 1'b0;
     endcase
@@ -330,41 +363,74 @@ module dj_llrin
         beat_valid_q  <= 1'b1;
         beat_amount_q <= amount;
         beat_last_q   <= last_data || s_llr_i.tlast;
-      end else if (append) begin
+      end else if (append_q) begin
         beat_valid_q <= 1'b0;
       end
     end
   end
 
   // gearbox: pop one column from the head, append one beat behind what is left
-  assign append = beat_valid_q && (count_q <= COUNT_W'(APPEND_MAX));
-  assign enough = (count_q >= COUNT_W'(col_need_q));
-  assign pop = col_valid_q && (enough || data_done_q);
-  assign take = pop ? col_need_q : '0;
+  // The pop, take, base and append of the next cycle are decided from the next register values
+  // and registered, so that the shifts and the placement start from flops. With the compare
+  // and subtract in the same cycle as the shifts the gearbox missed setup by 1.857 ns in layout.
+  assign count_next = base_q + (append_q ? COUNT_W'(beat_amount_q) : '0);
+  assign beat_valid_next = data_beat || (beat_valid_q && !append_q);
+  assign col_valid_next = col_load || (col_valid_q && !pop_q);
+  assign need_next = col_load ? walk_q.need : col_need_q;
 
-  // Both outcomes of the pop are computed from the registers and the pop only selects, because
-  // the placement shift waits for the base. With the pop, take, subtract and compare in series
-  // the gearbox missed setup by 0.93 ns in layout.
-  assign base_pop = enough ? count_q - COUNT_W'(col_need_q) : '0;
-  assign base = pop ? base_pop : count_q;
-  assign count_next = base + (append ? COUNT_W'(beat_amount_q) : '0);
+  always_comb begin
+    data_done_next = data_done_q;
+    if (open) begin
+      data_done_next = 1'b0;
+    end else if (append_q && beat_last_q) begin
+      data_done_next = 1'b1;
+    end
+  end
+
+  assign enough_next = (count_next >= COUNT_W'(need_next));
+  assign pop_next = col_valid_next && (enough_next || data_done_next);
+  assign append_next = beat_valid_next && (count_next <= COUNT_W'(APPEND_MAX));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q     <= '0;
+      data_done_q <= 1'b0;
+      pop_q       <= 1'b0;
+      append_q    <= 1'b0;
+      take_q      <= '0;
+      base_q      <= '0;
+    end else begin
+      count_q     <= count_next;
+      data_done_q <= data_done_next;
+      pop_q       <= pop_next;
+      append_q    <= append_next;
+      take_q      <= pop_next ? need_next : '0;
+      if (!pop_next) begin
+        base_q <= count_next;
+      end else if (enough_next) begin
+        base_q <= count_next - COUNT_W'(need_next);
+      end else begin
+        base_q <= '0;
+      end
+    end
+  end
 
   always_comb begin
     shifted          = gear_q;
     placed           = '0;
     placed[BEAT-1:0] = beat_q;
     for (int step = 0; step < TAKE_STEPS; step++) begin
-      if (take[step]) begin
+      if (take_q[step]) begin
         shifted = shifted >> ((1 << step) * MSG_W);
       end
     end
     for (int step = 0; step < BASE_STEPS; step++) begin
-      if (base[step]) begin
+      if (base_q[step]) begin
         placed = placed << ((1 << step) * MSG_W);
       end
     end
     for (int entry = 0; entry < CAP; entry++) begin
-      gear_next[entry] = (append && (COUNT_W'(entry) >= base)) ? placed[entry] : shifted[entry];
+      gear_next[entry] = (append_q && (COUNT_W'(entry) >= base_q)) ? placed[entry] : shifted[entry];
     end
   end
 
@@ -372,7 +438,7 @@ module dj_llrin
       .BITS(CAP * MSG_W)
   ) u_gear_gate (
       .clk_i    (clk_i),
-      .en_i     (append || pop),
+      .en_i     (append_q || pop_q),
       .test_en_i(test_en_i),
       .clk_o    (gear_clk)
   );
@@ -381,36 +447,19 @@ module dj_llrin
     gear_q <= gear_next;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q     <= '0;
-      data_done_q <= 1'b0;
-    end else begin
-      count_q <= count_next;
-      if (open) begin
-        data_done_q <= 1'b0;
-      end else if (append && beat_last_q) begin
-        data_done_q <= 1'b1;
-      end
-    end
-  end
-
   // column walker
+  // The walker holds the shape of the column it loads next, so the need of a loaded column
+  // comes from a flop.
   assign walk_pending = ctx_valid_q && !ctx_job_q.reject && (walk_col_q < ctx_nb_q);
-  assign col_load = walk_pending && (!col_valid_q || pop);
-  assign walk_info = (walk_col_q < ctx_kb_q);
-
-  always_comb begin
-    walk_sh = '0;
-    if (walk_info) begin
-      walk_sh = (short_left_q >= NSHORT_W'(ctx_zq_q)) ? ctx_zq_q : Z_W'(short_left_q);
-    end
-  end
+  assign col_load = walk_pending && (!col_valid_q || pop_q);
+  assign next_col = walk_col_q + 1'b1;
+  assign next_short_left = short_left_q - NSHORT_W'(walk_q.sh);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_col_q   <= '0;
       short_left_q <= '0;
+      walk_q       <= '0;
       col_valid_q  <= 1'b0;
       col_index_q  <= '0;
       col_sh_q     <= '0;
@@ -421,19 +470,19 @@ module dj_llrin
       if (open) begin
         walk_col_q   <= '0;
         short_left_q <= b_short_q;
+        walk_q       <= column_shape('0, b_short_q, b_z_q, b_zq_q, b_kb_q, b_nb_q);
       end else if (col_load) begin
-        walk_col_q   <= walk_col_q + 1'b1;
-        short_left_q <= short_left_q - NSHORT_W'(walk_sh);
+        walk_col_q <= next_col;
+        short_left_q <= next_short_left;
+        walk_q <= column_shape(next_col, next_short_left, ctx_z_q, ctx_zq_q, ctx_kb_q, ctx_nb_q);
       end
+      col_valid_q <= col_valid_next;
       if (col_load) begin
-        col_valid_q <= 1'b1;
         col_index_q <= walk_col_q;
-        col_sh_q    <= walk_sh;
-        col_need_q  <= walk_info ? ctx_zq_q - walk_sh : ctx_z_q;
-        col_end_q   <= walk_info ? ctx_zq_q : ctx_z_q;
-        col_last_q  <= (walk_col_q == ctx_nb_q - 1'b1);
-      end else if (pop) begin
-        col_valid_q <= 1'b0;
+        col_sh_q    <= walk_q.sh;
+        col_need_q  <= walk_q.need;
+        col_end_q   <= walk_q.top;
+        col_last_q  <= walk_q.last;
       end
     end
   end
@@ -474,12 +523,45 @@ module dj_llrin
     return ADDR_W'({buffer, slot[LOW_W-1:0]});
   endfunction
 
-  assign write      = pop;
-  assign write_part = col_index_q[PART_W-1:0];
-  assign write_addr = llr_addr(ctx_ram_buf_q, COL_W'(col_index_q >> PART_W));
-  assign read_addr  = llr_addr(llr_rd_buf_i, llr_rd_col_i);
+  assign word_part = col_index_q[PART_W-1:0];
+  assign word_addr = llr_addr(ctx_ram_buf_q, COL_W'(col_index_q >> PART_W));
+  assign read_addr = llr_addr(llr_rd_buf_i, llr_rd_col_i);
+
+  // write stage
+  // The placed word and its address are registered once more at each RAM, because the RAMs
+  // stand in columns along the side edges, away from the gearbox. The record of a frame waits
+  // for the write of its last column, so the scheduler never reads a column before it lands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q      <= '0;
+      write_last_q <= 1'b0;
+    end else begin
+      for (int part = 0; part < PARTS; part++) begin
+        write_q[part] <= pop_q && (word_part == PART_W'(part));
+      end
+      write_last_q <= pop_q && col_last_q;
+    end
+  end
 
   for (genvar part = 0; part < PARTS; part++) begin : g_ram
+    logic               word_clk;
+    word_t              word_q;
+    logic  [ADDR_W-1:0] addr_q;
+
+    dj_clkgate #(
+        .BITS(LLR_WORD_W + ADDR_W)
+    ) u_word_gate (
+        .clk_i    (clk_i),
+        .en_i     (pop_q && (word_part == PART_W'(part))),
+        .test_en_i(test_en_i),
+        .clk_o    (word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      word_q <= word;
+      addr_q <= word_addr;
+    end
+
     dj_ram_1r1w #(
         .DEPTH     (DEPTH),
         .WIDTH     (LLR_WORD_W),
@@ -490,9 +572,9 @@ module dj_llrin
         .re_i   (llr_rd_en_i[part]),
         .raddr_i(read_addr),
         .rdata_o(llr_rd_data_o[part]),
-        .we_i   (write && (write_part == PART_W'(part))),
-        .waddr_i(write_addr),
-        .wdata_i(word),
+        .we_i   (write_q[part]),
+        .waddr_i(addr_q),
+        .wdata_i(word_q),
         .wmask_i('1)
     );
   end
@@ -531,7 +613,7 @@ module dj_llrin
 
   // frame context
   assign complete = ctx_valid_q && ctx_closed_q
-      && (ctx_job_q.reject || ctx_words_done_q || (pop && col_last_q))
+      && (ctx_job_q.reject || ctx_words_done_q || write_last_q)
       && record_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,7 +658,7 @@ module dj_llrin
       if (closing) begin
         ctx_closed_q <= 1'b1;
       end
-      if (pop && col_last_q) begin
+      if (write_last_q) begin
         ctx_words_done_q <= 1'b1;
       end
     end
@@ -629,6 +711,11 @@ module dj_llrin
 
   logic [NB_W:0] words_q;
   logic [1:0] open_jobs_q;
+  column_t walk_expected;
+
+  assign walk_expected = column_shape(
+      walk_col_q, short_left_q, ctx_z_q, ctx_zq_q, ctx_kb_q, ctx_nb_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -637,7 +724,7 @@ module dj_llrin
     end else begin
       if (open) begin
         words_q <= '0;
-      end else if (write) begin
+      end else if (|write_q) begin
         words_q <= words_q + 1'b1;
       end
       open_jobs_q <= open_jobs_q + 2'(open) - 2'(complete);
@@ -674,7 +761,8 @@ module dj_llrin
 
   open_only_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      open |-> !ctx_valid_q && !beat_valid_q && count_q == '0 && !col_valid_q);
+      open |-> !ctx_valid_q && !beat_valid_q && count_q == '0 && !col_valid_q && !pop_q
+      && !append_q && write_q == '0);
 
   alloc_free_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -682,7 +770,7 @@ module dj_llrin
 
   write_own_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write |-> ctx_valid_q && !ctx_job_q.reject && buf_state_q[ctx_buf_q] == BUF_LOAD);
+      |write_q |-> ctx_valid_q && !ctx_job_q.reject && buf_state_q[ctx_buf_q] == BUF_LOAD);
 
   read_held_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -695,7 +783,19 @@ module dj_llrin
 
   word_count_per_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && !ctx_job_q.reject |-> words_q + (NB_W + 1)'(write) == (NB_W + 1)'(ctx_nb_q));
+      complete && !ctx_job_q.reject |-> words_q + (NB_W + 1)'(|write_q) == (NB_W + 1)'(ctx_nb_q));
+
+  one_write_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_q));
+
+  record_after_last_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && !ctx_job_q.reject |-> !pop_q && !col_valid_q
+      && (ctx_words_done_q || (write_last_q && |write_q)));
+
+  read_not_being_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |llr_rd_en_i && |write_q |-> ctx_ram_buf_q != llr_rd_buf_i);
 
   gearbox_empty_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -704,9 +804,27 @@ module dj_llrin
   gearbox_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= COUNT_W'(CAP));
 
+  // the moves registered a cycle ahead against the registers they were decided for
+  pop_decided_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_q == (col_valid_q && ((count_q >= COUNT_W'(col_need_q)) || data_done_q))
+      && take_q == (pop_q ? col_need_q : '0));
+
+  base_decided_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      base_q == (!pop_q ? count_q : (count_q >= COUNT_W'(col_need_q))
+      ? count_q - COUNT_W'(col_need_q) : '0));
+
+  append_decided_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      append_q == (beat_valid_q && (count_q <= COUNT_W'(APPEND_MAX))));
+
+  walker_shape_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_pending |-> walk_q == walk_expected);
+
   quiet_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      idle_o && !job_valid_i |-> !data_beat && !append && !pop && !write);
+      idle_o && !job_valid_i |-> !data_beat && !append_q && !pop_q && write_q == '0);
 
   not_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !s_llr_ready_o && !frame_valid_o && !job_ready_o);
