@@ -271,9 +271,9 @@ requantized to the message width and held in the beat register together with
 the number of its LLRs that belong to the frame (64, or fewer on the last beat).
 
 The gearbox holds up to 128 requantized LLRs more than the lane count (208 in
-the shipped build), the oldest at entry 0. In a cycle it can pop the block column at its
-head and append the beat register behind the entries that remain. The column
-walker runs one column ahead of the gearbox and holds the shape of the next
+the shipped build), the oldest at entry 0. In a cycle it can pop the block
+column at its head and append the beat register behind the entries that remain.
+The column walker runs one column ahead of the gearbox and holds the shape of the next
 column: its shortened lanes ``sh``, the number of entries it takes (``Z - q -
 sh`` for an information column, ``Z`` for a parity column) and its lane limit
 (``Z - q`` or ``Z``). A column is popped once the gearbox holds all of its
@@ -316,9 +316,9 @@ before its record can be handed over. A reject job writes nothing, and its
 record is queued once TLAST has been seen.
 
 Within a frame TREADY is high when the beat register is empty or is appended in
-that cycle, and both terms are flops. A beat is appended while at most 64 entries more
-than the lane count are held, so with columns of 64 entries or more a beat is taken in
-every cycle. When the last beat of a frame is taken in cycle ``b`` and ``R``
+that cycle, and both terms are flops. A beat is appended while at most 64
+entries more than the lane count are held, so with columns of 64 entries or
+more a beat is taken in every cycle. When the last beat of a frame is taken in cycle ``b`` and ``R``
 columns remain after it, the last column is popped in ``b + 1 + R`` and written
 in ``b + 2 + R``, and the next frame can open in ``b + 3 + R``. With ``Z = 64``
 or more ``R`` is at most 2, so a frame of the 2,048-bit code enters in at most
