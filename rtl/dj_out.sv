@@ -68,21 +68,58 @@ module dj_out
       .rst_no(rst_n)
   );
 
-  // order list
+  // admission capture
+  logic                       adm_take;
+  logic                       adm_held_q;
+  dj_adm_t                    adm_q;
+  logic                       adm_ready_q;
   logic                       list_valid;
   dj_adm_t                    list_head;
+  logic                       list_ready;
   logic                       list_pop;
   logic    [LIST_COUNT_W-1:0] list_count;
+  logic    [LIST_COUNT_W-1:0] list_count_next;
 
+  // The admission leaves logic in dj_sched late in the cycle, so it is captured here and enters
+  // the order list one cycle later. The payload loads in every cycle and counts only with the
+  // held bit, so each admission input meets exactly one flop and takes its hold padding there.
+  assign adm_take = adm_valid_i && adm_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    adm_q <= adm_i;
+  end
+
+  // The ready is a credit that counts the captured entry, so the capture always drains into the
+  // list in the next cycle. It leaves a flop, and the late valid only selects between two
+  // results prepared from the list count.
+  assign list_count_next = list_count + LIST_COUNT_W'(adm_held_q) - LIST_COUNT_W'(list_pop);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_held_q  <= 1'b0;
+      adm_ready_q <= 1'b1;
+    end else begin
+      adm_held_q <= adm_take;
+      if (adm_take) begin
+        adm_ready_q <= (32'(list_count_next) < LIST_DEPTH - 1);
+      end else begin
+        adm_ready_q <= (32'(list_count_next) < LIST_DEPTH);
+      end
+    end
+  end
+
+  assign adm_ready_o = adm_ready_q;
+
+  // order list
   dj_fifo #(
       .data_t(dj_adm_t),
       .DEPTH (LIST_DEPTH)
   ) u_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .push_valid_i(adm_valid_i),
-      .push_ready_o(adm_ready_o),
-      .push_data_i (adm_i),
+      .push_valid_i(adm_held_q),
+      .push_ready_o(list_ready),
+      .push_data_i (adm_q),
       .pop_valid_o (list_valid),
       .pop_ready_i (list_pop),
       .pop_data_o  (list_head),
@@ -441,17 +478,18 @@ module dj_out
   assign release_code_o = release_code_q;
   assign release_bank_o = release_bank_q;
 
-  // not idle until the posts have reached the queue and the counters
-  assign idle_o = (state_q == ST_IDLE) && !list_valid && !stat_valid_q && !cq_late_q;
+  // not idle while an admission is captured or the posts have not reached the queue and counters
+  assign idle_o = (state_q == ST_IDLE) && !adm_held_q && !list_valid && !stat_valid_q && !cq_late_q;
 
 `ifndef SYNTHESIS
-  // buffers between admission and free
-  logic [BUFS-1:0] listed_q;
-  logic [BUF_W-1:0] adm_buf;
-  logic adm_push;
+  // buffers between the list push and free, and the one in the capture register
+  logic [ BUFS-1:0] listed_q;
+  logic [BUF_W-1:0] held_buf;
+  logic             held_push;
+  logic             held_owns;
 
-  assign adm_buf  = adm_i.hd_buf[BUF_W-1:0];
-  assign adm_push = adm_valid_i && adm_ready_o && !adm_i.job.reject;
+  assign held_buf  = adm_q.hd_buf[BUF_W-1:0];
+  assign held_push = adm_held_q && !adm_q.job.reject;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,11 +498,13 @@ module dj_out
       if (hd_free_o) begin
         listed_q[free_buf] <= 1'b0;
       end
-      if (adm_push) begin
-        listed_q[adm_buf] <= 1'b1;
+      if (held_push) begin
+        listed_q[held_buf] <= 1'b1;
       end
     end
   end
+
+  assign held_owns = held_push && adm_q.hd_buf == done_i.hd_buf;
 
   // partitions whose write targets a buffer still open for results
   function automatic logic [PARTS-1:0] write_open();
@@ -505,19 +545,40 @@ module dj_out
   assert property (@(posedge clk_i) disable iff (!rst_n)
       adm_valid_i && !adm_i.job.reject |-> 32'(adm_i.hd_buf) < BUFS);
 
-  adm_buf_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_n) adm_push |-> !listed_q[adm_buf]);
+  held_buf_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n) held_push |-> 32'(adm_q.hd_buf) < BUFS);
+
+  held_buf_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_n) held_push |-> !listed_q[held_buf]);
+
+  capture_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_n) adm_held_q |-> list_ready);
+
+  // verilog_format: off
+  capture_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      adm_take |=> adm_held_q && adm_q == $past(adm_i) && !idle_o);
+  // verilog_format: on
 
   list_pop_only_head :
   assert property (@(posedge clk_i) disable iff (!rst_n) list_pop |-> list_valid);
 
   list_not_over :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      32'(list_count) <= LIST_DEPTH && (adm_ready_o == (32'(list_count) < LIST_DEPTH)));
+      32'(list_count) + 32'(adm_held_q) <= LIST_DEPTH
+      && (adm_ready_o == (32'(list_count) + 32'(adm_held_q) < LIST_DEPTH)));
 
+  // a result may arrive while its admission still sits in the capture register
   result_for_listed :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      done_valid_i |-> 32'(done_i.hd_buf) < BUFS && listed_q[done_buf] && !done_q[done_buf]);
+      done_valid_i |-> 32'(done_i.hd_buf) < BUFS && (listed_q[done_buf] || held_owns)
+          && !done_q[done_buf]);
+
+  // verilog_format: off
+  result_while_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      done_valid_i && held_owns |=> listed_q[$past(done_buf)] && done_q[$past(done_buf)]);
+  // verilog_format: on
 
   write_before_result :
   assert property (@(posedge clk_i) disable iff (!rst_n)

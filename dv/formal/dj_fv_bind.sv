@@ -70,6 +70,8 @@ bind dj_out dj_fv_out #(
     .release_code_o(release_code_o),
     .release_bank_o(release_bank_o),
     .done_q        (done_q),
+    .capture_held  (adm_held_q),
+    .capture_entry (adm_q),
     .list_count    (list_count),
     .list_entries  (u_list.entries_q),
     .list_rd       (u_list.rd_ptr_q)

@@ -23,6 +23,8 @@ module dj_fv_out
     input logic     [        SLOT_W-1:0] release_code_o,
     input logic                          release_bank_o,
     input logic     [          BUFS-1:0] done_q,
+    input logic                          capture_held,
+    input dj_adm_t                       capture_entry,
     input logic     [  LIST_COUNT_W-1:0] list_count,
     input dj_adm_t                       list_entries  [2*BUFS],
     input logic     [$clog2(2*BUFS)-1:0] list_rd
@@ -94,6 +96,8 @@ module dj_fv_out
   logic                 job_result_q;
   logic                 job_early_q;
   logic                 job_beats_q;
+  logic                 job_fresh_q;
+  logic                 job_captured_q;
   logic                 job_head;
   logic                 job_leaves;
   logic                 job_freed;
@@ -105,25 +109,30 @@ module dj_fv_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q        <= 1'b0;
-      job_ahead_q  <= '0;
-      job_result_q <= 1'b0;
-      job_early_q  <= 1'b0;
-      job_beats_q  <= 1'b0;
+      job_q          <= 1'b0;
+      job_ahead_q    <= '0;
+      job_result_q   <= 1'b0;
+      job_early_q    <= 1'b0;
+      job_beats_q    <= 1'b0;
+      job_fresh_q    <= 1'b0;
+      job_captured_q <= 1'b0;
     end else begin
+      job_fresh_q <= admit && pick && !job_q;
       if (admit && pick && !job_q) begin
-        job_q        <= 1'b1;
-        job_ahead_q  <= held_q - HELD_W'(job_end);
-        job_result_q <= 1'b0;
-        job_early_q  <= 1'b0;
-        job_beats_q  <= 1'b0;
+        job_q          <= 1'b1;
+        job_ahead_q    <= held_q - HELD_W'(job_end);
+        job_result_q   <= 1'b0;
+        job_early_q    <= 1'b0;
+        job_beats_q    <= 1'b0;
+        job_captured_q <= 1'b0;
       end else if (job_leaves) begin
         job_q <= 1'b0;
       end else if (job_q) begin
         job_ahead_q <= job_ahead_q - HELD_W'(job_end);
         if (done_valid_i && !job_want_q.job.reject && done_i.hd_buf == job_want_q.hd_buf) begin
-          job_result_q <= 1'b1;
-          job_early_q  <= job_ahead_q != '0;
+          job_result_q   <= 1'b1;
+          job_early_q    <= job_ahead_q != '0;
+          job_captured_q <= job_fresh_q;
         end
         if (job_head && out_valid && m_out_ready_i) begin
           job_beats_q <= 1'b1;
@@ -161,6 +170,15 @@ module dj_fv_out
     end
   end
 
+  // The admission order runs through the list from its read pointer and ends in the capture
+  // register, whose entry is the last one when held.
+  function automatic dj_adm_t entry_at(input int unsigned place);
+    if (place < 32'(list_count)) begin
+      return list_entries[(32'(list_rd)+place)%LIST_DEPTH];
+    end
+    return capture_entry;
+  endfunction
+
   // listed jobs against the buffers held
   logic entries_ok;
 
@@ -169,7 +187,7 @@ module dj_fv_out
     dj_adm_t other;
     entries_ok = 1'b1;
     for (int unsigned place = 0; place < LIST_DEPTH; place++) begin
-      entry = list_entries[(32'(list_rd)+place)%LIST_DEPTH];
+      entry = entry_at(place);
       if (place < 32'(held_q)) begin
         if (!entry.job.reject) begin
           entries_ok = entries_ok && 32'(entry.hd_buf) < BUFS && listed_q[INDEX_W'(entry.hd_buf)];
@@ -179,7 +197,7 @@ module dj_fv_out
         end
       end
       for (int unsigned later = place + 1; later < LIST_DEPTH; later++) begin
-        other = list_entries[(32'(list_rd)+later)%LIST_DEPTH];
+        other = entry_at(later);
         if (later < 32'(held_q) && !entry.job.reject && !other.job.reject) begin
           entries_ok = entries_ok && entry.hd_buf != other.hd_buf;
         end
@@ -235,13 +253,23 @@ module dj_fv_out
   assert property (@(posedge clk_i) !rst_ni || !hd_free_o
       || (free_in_range && listed_q[INDEX_W'(hd_free_buf_o)] && result_q[INDEX_W'(hd_free_buf_o)]));
 
+  // admission capture, an entry taken in one cycle is the last in order in the next and finds
+  // room in the list, and the ready admits exactly while the list and the register have room
+  out_capture_holds_admission :
+  assert property (@(posedge clk_i) !rst_ni || !job_fresh_q || (capture_held
+      && capture_entry == job_want_q && 32'(job_ahead_q) == 32'(list_count)));
+  out_capture_room :
+  assert property (@(posedge clk_i) !rst_ni || !capture_held || 32'(list_count) < LIST_DEPTH);
+  out_ready_credit :
+  assert property (@(posedge clk_i) !rst_ni || adm_ready_o == (32'(held_q) < LIST_DEPTH));
+
   // induction invariants
   out_list_entries :
   assert property (@(posedge clk_i) !rst_ni || entries_ok);
   out_result_flags :
   assert property (@(posedge clk_i) !rst_ni || done_q == result_q);
   out_list_count :
-  assert property (@(posedge clk_i) !rst_ni || 32'(list_count) == 32'(held_q));
+  assert property (@(posedge clk_i) !rst_ni || 32'(list_count) + 32'(capture_held) == 32'(held_q));
   out_job_listed :
   assert property (@(posedge clk_i) !rst_ni || !job_q || (job_ahead_q < held_q
       && (job_want_q.job.reject || (32'(job_want_q.hd_buf) < BUFS
@@ -256,6 +284,10 @@ module dj_fv_out
   out_left_released :
   cover property (@(posedge clk_i) rst_ni && job_left_q && !job_want_q.job.reject && release_o
       && held_q != '0);
+  out_result_while_captured :
+  cover property (@(posedge clk_i) rst_ni && job_leaves && job_captured_q && job_beats_q);
+  out_fill_through_capture :
+  cover property (@(posedge clk_i) rst_ni && admit && 32'(held_q) == LIST_DEPTH - 1);
 `else
   adm_into_free_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -307,12 +339,23 @@ module dj_fv_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hd_free_o |-> free_in_range && listed_q[INDEX_W'(hd_free_buf_o)] && result_q[INDEX_W'(hd_free_buf_o)]);
 
+  out_capture_holds_admission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fresh_q |-> capture_held
+      && capture_entry == job_want_q && 32'(job_ahead_q) == 32'(list_count));
+  out_capture_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture_held |-> 32'(list_count) < LIST_DEPTH);
+  out_ready_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adm_ready_o == (32'(held_q) < LIST_DEPTH));
+
   out_list_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entries_ok);
   out_result_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q == result_q);
   out_list_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(list_count) == 32'(held_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(list_count) + 32'(capture_held) == 32'(held_q));
   out_job_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_q |-> job_ahead_q < held_q
       && (job_want_q.job.reject || (32'(job_want_q.hd_buf) < BUFS

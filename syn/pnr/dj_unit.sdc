@@ -135,7 +135,7 @@ set nets [subst {
   $flop  {dj_synd result_valid_o dj_synd result_slot_o dj_synd result_ok_o dj_synd result_flips_o}
          {dj_sched synd_valid_i dj_sched synd_slot_i dj_sched synd_ok_i dj_sched synd_flips_i}
 
-  $logic {dj_out adm_ready_o}  {dj_sched adm_ready_i}
+  $flop  {dj_out adm_ready_o}  {dj_sched adm_ready_i}
   $flop  {dj_out hd_free_o dj_out hd_free_buf_o}  {dj_sched hd_free_i dj_sched hd_free_buf_i}
   $flop  {dj_out cq_push_o dj_out cq_entry_o}  {dj_jobq cq_push_i dj_jobq cq_entry_i}
   $flop  {dj_out stat_valid_o dj_out stat_o}  {dj_stats stat_valid_i dj_stats stat_i}
