@@ -195,7 +195,8 @@ Job flow
    of a free buffer.
 3. dj_sched admits frames in order. A decodable frame needs a free decoding slot
    and a free hard-decision buffer. Each admission, reject jobs included, is
-   sent to dj_out as a ``dj_adm_t``, which dj_out appends to its order list.
+   sent to dj_out as a ``dj_adm_t``, which dj_out captures in an input register
+   and appends to its order list in the next cycle.
 4. When a frame finishes, dj_sched frees its LLR buffer (``llr_free_o``) and
    sends ``dj_done_t`` to dj_out, naming the hard-decision buffer.
 5. dj_out releases the head of its list when its result is in and streams the
@@ -259,6 +260,41 @@ Cycle       Submission push                              Completion post
             queue held no other job                      (``cq_head_o``) when the queue held no other
                                                          entry
 =========== ============================================ ==============================================
+
+Admission capture
+~~~~~~~~~~~~~~~~~
+
+dj_out takes each admission from dj_sched into a capture register at its edge
+and writes the order list from that register in the next cycle. The admission
+leaves logic in dj_sched and arrives 6.0 ns into the cycle. Written straight
+into the order list, it needed four hold delay cells on ``adm_valid_i`` in
+layout and then missed setup by 0.16 ns into the list. The capture payload
+loads in every cycle and is qualified by its valid bit, so every admission
+input meets exactly one flop, and the hold padding sits there.
+
+``adm_ready_o`` is a flop. It is high while the list and the capture register
+together hold fewer than ``2·B`` entries, with ``B`` the number of
+hard-decision buffers, so a captured entry always finds room in the list and
+the register drains in the cycle after its admission. The next value of the
+flop is prepared from the list count and the pop for both outcomes of the
+handshake, and the late ``adm_valid_i`` only selects one of them. A pop frees
+a place that the ready shows in the next cycle, as before. ``idle_o`` stays low
+while an admission is captured.
+
+The result flags are kept per hard-decision buffer and are read only at the
+head of the list, so a decode result that arrives while its admission is still
+captured is kept and found when the entry reaches the head. A decodable job
+reaches the head one cycle later than before, long before its result, and a
+reject job starts on the stream one cycle later when the list is empty. The
+decoded stream loses no cycle per frame.
+
+=========== ==========================================================================
+Cycle       Admission
+=========== ==========================================================================
+``t``       ``adm_valid_i`` and ``adm_ready_o`` high
+``t + 1``   in the capture register, counted in ``adm_ready_o`` and ``idle_o``
+``t + 2``   in the order list, at the head when the list held no other entry
+=========== ==========================================================================
 
 Decoder pipeline
 ----------------
@@ -878,8 +914,8 @@ at the slow corner (2.371 to 4.094 ns). The level balancing option of the
 clock tree step is obsolete in the installed OpenROAD and changes nothing.
 
 Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
-dj_out. The pushes of dj_jobq enter one capture register per queue, which
-takes the hold padding of the inputs. The library has no flop with a load
+dj_out. The pushes of dj_jobq and the admissions of dj_out enter capture
+registers, which take the hold padding of the inputs. The library has no flop with a load
 enable, so every queue entry keeps its value through a multiplexer from its own output, and that loop has about
 0.16 ns of hold slack at the fast corner. These loops put 2,572 endpoints
 within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
@@ -1049,7 +1085,8 @@ release leave flops, so ``tab_req_ready_o``, ``tab_rsp_err_o`` and
 binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
 at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 ``cq_entry_o``, ``stat_valid_o``, ``stat_o`` and the bank release), which leave
-flops one cycle after the last output beat. The LLR read data of dj_llrin
+flops one cycle after the last output beat, and its admission ready
+``adm_ready_o``. The LLR read data of dj_llrin
 leaves a flop too, but that flop sits beside the macro field of a die sized to 52 macros, far from
 the pins, so it has a class of its own with a deadline of 2.5 ns. The receiving
 flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period. The

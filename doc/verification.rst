@@ -1343,7 +1343,11 @@ out          dj_out       every beat of the tracked job carries its tag, the job
                           that status is posted exactly when requested, a
                           completion entry never enters a full queue (taken at once
                           or through an input register), a freed buffer was
-                          admitted and has its result
+                          admitted and has its result, an admission is held in the
+                          capture register in the next cycle behind every earlier
+                          one and finds room in the list, and the admission ready
+                          is high exactly while the list and that register have
+                          room
 sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
                           one result per admitted buffer, the LLR buffer is freed    k-induction
                           with the frame's result and not before, an iteration of a  of 24 cycles
@@ -1373,13 +1377,15 @@ the decoder.
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
 bound job with bank 1 and the slot's default full mode, a two-beat job leaving
-after a later job finished first, a reject job with a completion entry, a slot
-held back by its partner close to the iteration bound, both slots ready after a
-pass of slot 1, every LLR buffer held at once, a buffer allocated again after
-its free, the full LLR buffer pool (three loaded buffers with their records
-queued and a reject frame being dropped behind them), and the longest table
-write wait behind dense rows and behind the rows of a long code, and a longer
-one with codes of one information column.
+after a later job finished first, a reject job with a completion entry, a job
+leaving whose result arrived while its admission was still captured, the order
+list filled through the capture register, a slot held back by its partner close
+to the iteration bound, both slots ready after a pass of slot 1, every LLR
+buffer held at once, a buffer allocated again after its free, the full LLR
+buffer pool (three loaded buffers with their records queued and a reject frame
+being dropped behind them), and the longest table write wait behind dense rows
+and behind the rows of a long code, and a longer one with codes of one
+information column.
 
 The proofs use their own configurations, declared in the wrappers
 ``dv/formal/dj_fv_<unit>_top.sv``.
