@@ -268,9 +268,10 @@ dj_out takes each admission from dj_sched into a capture register at its edge
 and writes the order list from that register in the next cycle. The admission
 leaves logic in dj_sched and arrives 6.0 ns into the cycle. Written straight
 into the order list, it needed four hold delay cells on ``adm_valid_i`` in
-layout and then missed setup by 0.16 ns into the list. The capture payload
-loads in every cycle and is qualified by its valid bit, so every admission
-input meets exactly one flop, and the hold padding sits there.
+layout and then missed setup by 0.16 ns into the list. The captured record
+loads in every cycle and is qualified by its valid bit, so each bit of
+``adm_i`` meets one flop, and ``adm_valid_i`` meets only that valid bit and the
+ready flop. The hold padding of the admission inputs sits on these flops.
 
 ``adm_ready_o`` is a flop. It is high while the list and the capture register
 together hold fewer than ``2·B`` entries, with ``B`` the number of

@@ -81,8 +81,9 @@ module dj_out
   logic    [LIST_COUNT_W-1:0] list_count_next;
 
   // The admission leaves logic in dj_sched late in the cycle, so it is captured here and enters
-  // the order list one cycle later. The payload loads in every cycle and counts only with the
-  // held bit, so each admission input meets exactly one flop and takes its hold padding there.
+  // the order list one cycle later. The record loads in every cycle and counts only with the
+  // held bit, so each record bit meets one flop, and the valid meets only the held bit and the
+  // ready flop. The hold padding of these inputs sits on those flops.
   assign adm_take = adm_valid_i && adm_ready_o;
 
   always_ff @(posedge clk_i) begin
