@@ -1335,7 +1335,7 @@ jobq         dj_jobq      a descriptor pops as the job its rules bind at the pus
                           (bank, limit, mode, reject), the tracked completion entry  pdr
                           is the head at its place, bank acquire and reject at the
                           push, full and count flags of both queues
-out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     134 s
+out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     365 s
                           leaves only after its result, in the cycle after its last  pdr
                           beat its hard-decision buffer is freed once, its bank is
                           released once, its statistics entry is posted once with
@@ -1366,9 +1366,11 @@ also running other jobs (load average about 17). The whole target took 4 minutes
 40 seconds, set by the dj_out proof, and the cover runs took 2 to 88 seconds
 each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
-proof passed in 243 s. The dj_out time is that of the proof with the local
-reset stage of dj_out, run alone on an idle machine; at a load average of about
-23 the same proof took 674 s. The tabwait times are from a later ``make formal`` run
+proof passed in 243 s. With the local reset stage of dj_out the proof took
+134 s alone on an idle machine and 674 s at a load average of about 23. The
+dj_out time in the table is that of the proof with the admission capture
+register, run at a load average of about 12, where it took 360 s of process
+time. The tabwait times are from a later ``make formal`` run
 at a load average of about 20, where the cover runs took 119 s and 71 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
