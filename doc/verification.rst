@@ -1378,7 +1378,7 @@ jobq         dj_jobq      a descriptor pops as the job its rules bind at the pus
                           (bank, limit, mode, reject), the tracked completion entry  pdr
                           is the head at its place, bank acquire and reject at the
                           push, full and count flags of both queues
-out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     134 s
+out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     365 s
                           leaves only after its result, in the cycle after its last  pdr
                           beat its hard-decision buffer is freed once, its bank is
                           released once, its statistics entry is posted once with
@@ -1386,7 +1386,11 @@ out          dj_out       every beat of the tracked job carries its tag, the job
                           that status is posted exactly when requested, a
                           completion entry never enters a full queue (taken at once
                           or through an input register), a freed buffer was
-                          admitted and has its result
+                          admitted and has its result, an admission is held in the
+                          capture register in the next cycle behind every earlier
+                          one and finds room in the list, and the admission ready
+                          is high exactly while the list and that register have
+                          room
 sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
                           one result per admitted buffer, the LLR buffer is freed    k-induction
                           with the frame's result and not before, an iteration of a  of 24 cycles
@@ -1405,13 +1409,15 @@ also running other jobs (load average about 17). The whole target took 4 minutes
 40 seconds, set by the dj_out proof, and the cover runs took 2 to 88 seconds
 each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
-proof passed in 243 s. The dj_out time is that of the proof with the local
-reset stage of dj_out, run alone on an idle machine; at a load average of about
-23 the same proof took 674 s. Restricted to two cores that other jobs also used,
-with two runs at once, the whole target took 4 minutes 18 seconds, of which
-252 s in the dj_out proof, and every other run took at most 34 s. The tabwait
-times are from a later ``make formal`` run at a load average of about 20, where
-the cover runs took 119 s and 71 s. The
+proof passed in 243 s. With the local reset stage of dj_out the proof took
+134 s alone on an idle machine and 674 s at a load average of about 23.
+Restricted to two cores that other jobs also used, with two runs at once, the
+whole target took 4 minutes 18 seconds, of which 252 s in the dj_out proof
+before the admission capture register, and every other run took at most 34 s.
+The dj_out time in the table is that of the proof with the admission capture
+register, run at a load average of about 12, where it took 360 s of process
+time. The tabwait times are from a later ``make formal`` run
+at a load average of about 20, where the cover runs took 119 s and 71 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
@@ -1419,13 +1425,15 @@ the decoder.
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
 bound job with bank 1 and the slot's default full mode, a two-beat job leaving
-after a later job finished first, a reject job with a completion entry, a slot
-held back by its partner close to the iteration bound, both slots ready after a
-pass of slot 1, every LLR buffer held at once, a buffer allocated again after
-its free, the full LLR buffer pool (three loaded buffers with their records
-queued and a reject frame being dropped behind them), and the longest table
-write wait behind dense rows and behind the rows of a long code, and a longer
-one with codes of one information column.
+after a later job finished first, a reject job with a completion entry, a job
+leaving whose result arrived while its admission was still captured, the order
+list filled through the capture register, a slot held back by its partner close
+to the iteration bound, both slots ready after a pass of slot 1, every LLR
+buffer held at once, a buffer allocated again after its free, the full LLR
+buffer pool (three loaded buffers with their records queued and a reject frame
+being dropped behind them), and the longest table write wait behind dense rows
+and behind the rows of a long code, and a longer one with codes of one
+information column.
 
 The proofs use their own configurations, declared in the wrappers
 ``dv/formal/dj_fv_<unit>_top.sv``.
