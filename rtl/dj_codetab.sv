@@ -2,12 +2,7 @@ module dj_codetab
   import dj_pkg::*;
 #(
     parameter dj_cfg_t CFG = DJ_CFG_SHIP,
-    localparam int unsigned CODES = CFG.codes,
-    localparam int unsigned PARTS = CFG.parts,
-    localparam int unsigned MAX_MB = CFG.max_mb,
-    localparam int unsigned SHIFT_W = dj_shift_w(CFG),
-    localparam int unsigned GEN_W = CFG.max_nb * CFG.max_mb,
-    localparam int unsigned DENSE_W = CFG.max_mb * CFG.lanes
+    localparam int unsigned CODES = CFG.codes
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,48 +28,26 @@ module dj_codetab
     input logic enc_release_bank_i,
     input logic enc_busy_i,
     output logic enc_hold_o,
-    input logic shift_rd_en_i,
-    input logic [SLOT_W-1:0] shift_rd_code_i,
-    input logic shift_rd_bank_i,
-    input logic [COL_W-1:0] shift_rd_col_i,
-    output logic [PARTS-1:0][MAX_MB-1:0][SHIFT_W-1:0] shift_rd_data_o,
-    input logic gen_rd_en_i,
-    input logic [SLOT_W-1:0] gen_rd_code_i,
-    input logic gen_rd_bank_i,
-    input logic [Z_W-1:0] gen_rd_row_i,
-    output logic [GEN_W-1:0] gen_rd_data_o,
-    input logic dense_rd_en_i,
-    input logic [SLOT_W-1:0] dense_rd_code_i,
-    input logic dense_rd_bank_i,
-    input logic [2:0] dense_rd_row_i,
-    output logic [DENSE_W-1:0] dense_rd_data_o
+    output logic ram_wr_valid_o,
+    output logic [SLOT_W-1:0] ram_wr_code_o,
+    output logic ram_wr_bank_o,
+    output dj_tab_region_e ram_wr_region_o,
+    output logic [TAB_INDEX_W-1:0] ram_wr_index_o,
+    output logic [31:0] ram_wr_data_o
 );
 
+  localparam int unsigned PARTS = CFG.parts;
   localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned MAX_MB = CFG.max_mb;
   localparam int unsigned MAX_NB = CFG.max_nb;
-  localparam int unsigned COL_SLOTS = dj_col_slots(CFG);
-  localparam int unsigned PART_BITS = $clog2(PARTS);
   localparam int unsigned WORD_W = 32;
   localparam int unsigned REF_W = 8;
   localparam int unsigned PROD_W = NB_W + Z_W;
 
-  // shift RAM: one row per slot, bank and column slot
-  localparam int unsigned SHIFT_FIELDS = PARTS * MAX_MB;
-  localparam int unsigned SHIFT_ROW_W = SHIFT_FIELDS * SHIFT_W;
-  localparam int unsigned SHIFT_DEPTH = CODES * 2 * COL_SLOTS;
-  localparam int unsigned SHIFT_ADDR_W = $clog2(SHIFT_DEPTH);
-
-  // generator RAM: one row per slot, bank and lane
-  localparam int unsigned GEN_WORDS = (GEN_W + WORD_W - 1) / WORD_W;
-  localparam int unsigned GEN_DEPTH = CODES * 2 * LANES;
-  localparam int unsigned GEN_ADDR_W = $clog2(GEN_DEPTH);
-
-  // dense-row RAM: one row per slot, bank and dense row
+  // words of a generator row and of a dense row, as dj_codetab_ram stores them
+  localparam int unsigned GEN_WORDS = (MAX_NB * MAX_MB + WORD_W - 1) / WORD_W;
   localparam int unsigned DENSE_ROWS = CFG.dense_rows;
   localparam int unsigned DENSE_WORDS = 4;
-  localparam int unsigned DENSE_LANE_WORDS = (LANES + WORD_W - 1) / WORD_W;
-  localparam int unsigned DENSE_DEPTH = CODES * 2 * DENSE_ROWS;
-  localparam int unsigned DENSE_ADDR_W = $clog2(DENSE_DEPTH);
 
   // parameter region indices
   localparam int unsigned PARAM_SHAPE = 0;
@@ -114,7 +87,8 @@ module dj_codetab
   logic                       req_bank;
   logic                       req_busy;
   logic                       req_in_range;
-  logic                       req_ram_wait;
+  logic                       req_ram;
+  logic                       req_enc_ram;
   logic                       req_commit;
   logic                       req_write;
   logic                       req_answer;
@@ -133,9 +107,8 @@ module dj_codetab
   logic                       write_shift;
   logic                       write_gen;
   logic                       write_dense;
-  logic                       shift_write_q;
-  logic                       gen_write_q;
-  logic                       dense_write_q;
+  logic                       ram_offer;
+  logic                       ram_offer_q;
 
   // index fields
   logic     [            4:0] shift_row;
@@ -226,10 +199,10 @@ module dj_codetab
   assign dense_col = req_q.index[4:2];
   assign dense_word = req_q.index[1:0];
 
-  // a write to an encoder RAM also waits for its own hold to reach the encoder
+  // region checks
   always_comb begin
     req_in_range = 1'b0;
-    req_ram_wait = 1'b0;
+    req_enc_ram  = 1'b0;
     unique case (req_q.region)
       TAB_PARAM: req_in_range = (32'(req_q.index) <= PARAM_LAST);
       TAB_SHIFT: begin
@@ -238,16 +211,18 @@ module dj_codetab
       end
       TAB_GEN: begin
         req_in_range = (32'(gen_lane) < LANES) && (32'(gen_word) < GEN_WORDS);
-        req_ram_wait = !hold_q || enc_busy_i || gen_rd_en_i;
+        req_enc_ram  = 1'b1;
       end
       TAB_DENSE: begin
         req_in_range = (32'(dense_row) < DENSE_ROWS) && (32'(dense_col) < MAX_MB)
             && (32'(dense_word) < DENSE_WORDS) && (32'(dense_word) * WORD_W < LANES);
-        req_ram_wait = !hold_q || enc_busy_i || dense_rd_en_i;
+        req_enc_ram  = 1'b1;
       end
       default:   ;
     endcase
   end
+
+  assign req_ram = req_enc_ram || (req_q.region == TAB_SHIFT);
 
   // The commit check runs over three cycles. The request register holds the slot, the next
   // cycle registers the shadow's parameters and written flags behind the bank select, and the
@@ -290,7 +265,11 @@ module dj_codetab
     end
   end
 
-  // an erroneous write is answered at once, a good one waits for the encoder to leave the RAM
+  // An erroneous write is answered at once. A good write to an encoder RAM is offered to
+  // dj_codetab_ram in a cycle with enc_busy_i low and answered in the next cycle if enc_busy_i
+  // is still low, which dj_codetab_ram sees as well and writes the RAM one cycle later. The
+  // second look is needed because a codeword can move into the fix register in the cycle after
+  // the offer and read its first dense row in the landing cycle.
   always_comb begin
     req_err = 1'b0;
     req_answer = 1'b0;
@@ -299,9 +278,11 @@ module dj_codetab
       req_answer = commit_check_q;
     end else if (req_write && !ready_q) begin
       req_err = !req_in_range || req_busy;
-      req_answer = req_err || !req_ram_wait;
+      req_answer = req_err || !req_enc_ram || (ram_offer_q && !enc_busy_i);
     end
   end
+
+  assign ram_offer = req_write && !ready_q && !req_err && req_enc_ram && !req_answer && !enc_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,27 +290,27 @@ module dj_codetab
       ready_q        <= 1'b0;
       err_q          <= 1'b0;
       hold_q         <= 1'b0;
+      ram_offer_q    <= 1'b0;
     end else begin
       commit_check_q <= req_commit && !ready_q && !commit_check_q;
       ready_q        <= req_answer;
       err_q          <= req_answer && req_err;
-      hold_q         <= req_write && !ready_q && !req_err && req_ram_wait;
+      hold_q         <= req_write && !ready_q && !req_err && req_enc_ram && !req_answer;
+      ram_offer_q    <= ram_offer;
     end
   end
 
   assign tab_req_ready_o = ready_q;
   assign tab_rsp_err_o = err_q;
 
-  // A good write to an encoder RAM asks the encoder for a gap between codewords, and it is
-  // accepted only in a cycle in which the hold is already up. The cycle after acceptance, where
-  // the write lands, needs no hold of its own: the hold keeps the encoder from starting in the
-  // cycle of acceptance, a generator read follows a start by one cycle, and enc_busy_i covers
-  // the move into the fix register that starts dense-row reads a cycle later.
+  // A good write to an encoder RAM asks the encoder for a gap between codewords from the cycle
+  // after its range and busy checks up to the cycle of its answer. The hold in the answer cycle
+  // keeps the encoder from starting there, so that its first generator read comes after the
+  // landing cycle. Every other read in the landing cycle follows a cycle with enc_busy_i high.
   assign enc_hold_o = hold_q;
 
-  // A write is decided a cycle ahead of its answer and lands in the next cycle from registers.
-  // A commit flips the bank in the cycle of its answer, so that the flip shows at the ports with
-  // the response.
+  // A write is decided a cycle ahead of its answer. A commit flips the bank in the cycle of its
+  // answer, so that the flip shows at the ports with the response.
   assign commit_flip = ready_q && req_q.commit && !err_q;
   assign write_any = req_write && req_answer && !req_err;
   assign write_param = write_any && (req_q.region == TAB_PARAM);
@@ -337,25 +318,40 @@ module dj_codetab
   assign write_gen = write_any && (req_q.region == TAB_GEN);
   assign write_dense = write_any && (req_q.region == TAB_DENSE);
 
-  // The RAMs and the parameter registers are written one cycle after acceptance, from
-  // registers, so that no macro input and no parameter register enable waits for the accept
-  // decision. The address holds the bank that was inactive at acceptance, and no commit can flip
-  // it before the write lands, because the request in that cycle was the write. The request
-  // register still holds the write's index and data in that cycle.
+  // The parameter registers are written one cycle after acceptance, from registers, so that no
+  // parameter register enable waits for the accept decision. The request register still holds
+  // the write's index and data in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_write_q <= 1'b0;
-      gen_write_q   <= 1'b0;
-      dense_write_q <= 1'b0;
-      param_we_q    <= '{default: '0};
+      param_we_q <= '{default: '0};
     end else begin
-      shift_write_q <= write_shift;
-      gen_write_q   <= write_gen;
-      dense_write_q <= write_dense;
       for (int unsigned slot = 0; slot < CODES; slot++) begin
         param_we_q[0][slot] <= write_param && (req_code == SLOT_W'(slot)) && !req_bank;
         param_we_q[1][slot] <= write_param && (req_code == SLOT_W'(slot)) && req_bank;
       end
+    end
+  end
+
+  // RAM write port. These registers drive only the port, so that they can be placed at the pins.
+  // The valid bit carries an accepted shift write and every offer of a generator or dense-row
+  // write, and the fields load while a write to a RAM is held. The bank is the one that was
+  // inactive at the decision, and no commit can flip it before the write lands in
+  // dj_codetab_ram, because the request until then is the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_wr_valid_o <= 1'b0;
+    end else begin
+      ram_wr_valid_o <= write_shift || ram_offer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_write && !ready_q && req_ram) begin
+      ram_wr_code_o   <= req_code;
+      ram_wr_bank_o   <= req_bank;
+      ram_wr_region_o <= req_q.region;
+      ram_wr_index_o  <= req_q.index;
+      ram_wr_data_o   <= req_q.data;
     end
   end
 
@@ -564,205 +560,7 @@ module dj_codetab
     end
   end
 
-  // shift RAM
-  logic [SHIFT_ADDR_W-1:0] shift_raddr;
-  logic [SHIFT_ADDR_W-1:0] shift_waddr;
-  logic [ SHIFT_ROW_W-1:0] shift_wdata;
-  logic [ SHIFT_ROW_W-1:0] shift_wmask;
-  logic [ SHIFT_ROW_W-1:0] shift_rdata;
-  logic [   PART_BITS-1:0] shift_part;
-  logic [        NB_W-1:0] shift_slot;
-  logic [SHIFT_FIELDS-1:0] shift_field;
-  logic [SHIFT_ADDR_W-1:0] shift_waddr_q;
-  logic [     SHIFT_W-1:0] shift_value_q;
-  logic [SHIFT_FIELDS-1:0] shift_field_q;
-
-  assign shift_raddr = SHIFT_ADDR_W'({shift_rd_code_i, shift_rd_bank_i}) * SHIFT_ADDR_W'(COL_SLOTS)
-      + SHIFT_ADDR_W'(shift_rd_col_i);
-
-  // block column j lives in partition j mod P at column slot j div P, with P a power of two
-  assign shift_part = shift_col[PART_BITS-1:0];
-  assign shift_slot = shift_col >> PART_BITS;
-  assign shift_waddr = SHIFT_ADDR_W'({req_code, req_bank}) * SHIFT_ADDR_W'(COL_SLOTS)
-      + SHIFT_ADDR_W'(shift_slot);
-
-  always_comb begin
-    for (int unsigned part = 0; part < PARTS; part++) begin
-      for (int unsigned row = 0; row < MAX_MB; row++) begin
-        shift_field[part*MAX_MB+row] = (shift_part == PART_BITS'(part)) && (shift_row == 5'(row));
-      end
-    end
-  end
-
-  // The write registers load while a request to their region is held, accepted or not, which
-  // keeps enc_busy_i out of their enables. Only the strobe decides whether the RAM is written.
-  always_ff @(posedge clk_i) begin
-    if (req_write && (req_q.region == TAB_SHIFT)) begin
-      shift_waddr_q <= shift_waddr;
-      shift_value_q <= shift_value[SHIFT_W-1:0];
-      shift_field_q <= shift_field;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned field = 0; field < SHIFT_FIELDS; field++) begin
-      shift_wdata[field*SHIFT_W+:SHIFT_W] = shift_value_q;
-      shift_wmask[field*SHIFT_W+:SHIFT_W] = {SHIFT_W{shift_field_q[field]}};
-    end
-  end
-
-  dj_ram_1r1w #(
-      .DEPTH(SHIFT_DEPTH),
-      .WIDTH(SHIFT_ROW_W)
-  ) u_shift_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (shift_rd_en_i),
-      .raddr_i(shift_raddr),
-      .rdata_o(shift_rdata),
-      .we_i   (shift_write_q),
-      .waddr_i(shift_waddr_q),
-      .wdata_i(shift_wdata),
-      .wmask_i(shift_wmask)
-  );
-
-  assign shift_rd_data_o = shift_rdata;
-
-  // generator RAM
-  logic [GEN_ADDR_W-1:0] gen_addr;
-  logic [     GEN_W-1:0] gen_wdata;
-  logic [     GEN_W-1:0] gen_wmask;
-  logic [     GEN_W-1:0] gen_rdata;
-  logic [GEN_ADDR_W-1:0] gen_waddr_q;
-  logic [    WORD_W-1:0] gen_data_q;
-  logic [ GEN_WORDS-1:0] gen_word_q;
-
-  always_ff @(posedge clk_i) begin
-    if (req_write && (req_q.region == TAB_GEN)) begin
-      gen_waddr_q <= GEN_ADDR_W'({req_code, req_bank}) * GEN_ADDR_W'(LANES)
-          + GEN_ADDR_W'(gen_lane);
-      gen_data_q  <= req_q.data;
-      for (int unsigned word = 0; word < GEN_WORDS; word++) begin
-        gen_word_q[word] <= (gen_word == 4'(word));
-      end
-    end
-  end
-
-  always_comb begin
-    if (gen_rd_en_i) begin
-      gen_addr = GEN_ADDR_W'({gen_rd_code_i, gen_rd_bank_i}) * GEN_ADDR_W'(LANES)
-          + GEN_ADDR_W'(gen_rd_row_i);
-    end else begin
-      gen_addr = gen_waddr_q;
-    end
-    for (int unsigned bit_index = 0; bit_index < GEN_W; bit_index++) begin
-      gen_wdata[bit_index] = gen_data_q[bit_index%WORD_W];
-      gen_wmask[bit_index] = gen_word_q[bit_index/WORD_W];
-    end
-  end
-
-  dj_ram_1rw #(
-      .DEPTH(GEN_DEPTH),
-      .WIDTH(GEN_W)
-  ) u_gen_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (gen_rd_en_i || gen_write_q),
-      .we_i   (gen_write_q),
-      .addr_i (gen_addr),
-      .wdata_i(gen_wdata),
-      .wmask_i(gen_wmask),
-      .rdata_o(gen_rdata)
-  );
-
-  // The generator row is registered once more at the port, because the wrapper's macro-row
-  // select and the route across the macro field leave too little of the cycle for the encoder.
-  logic [1:0] gen_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_read_q <= '0;
-    end else begin
-      gen_read_q <= {gen_read_q[0], gen_rd_en_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (gen_read_q[1]) begin
-      gen_rd_data_o <= gen_rdata;
-    end
-  end
-
-  // dense-row RAM, bit m * lanes + lane of a row
-  logic [DENSE_ADDR_W-1:0] dense_addr;
-  logic [     DENSE_W-1:0] dense_wdata;
-  logic [     DENSE_W-1:0] dense_wmask;
-  logic [     DENSE_W-1:0] dense_rdata;
-  logic [DENSE_ADDR_W-1:0] dense_waddr_q;
-  logic [      WORD_W-1:0] dense_data_q;
-  logic [      MAX_MB-1:0][DENSE_LANE_WORDS-1:0] dense_word_q;
-
-  always_ff @(posedge clk_i) begin
-    if (req_write && (req_q.region == TAB_DENSE)) begin
-      dense_waddr_q <= DENSE_ADDR_W'({req_code, req_bank}) * DENSE_ADDR_W'(DENSE_ROWS)
-          + DENSE_ADDR_W'(dense_row);
-      dense_data_q  <= req_q.data;
-      for (int unsigned col = 0; col < MAX_MB; col++) begin
-        for (int unsigned word = 0; word < DENSE_LANE_WORDS; word++) begin
-          dense_word_q[col][word] <= (dense_col == 3'(col)) && (dense_word == 2'(word));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (dense_rd_en_i) begin
-      dense_addr = DENSE_ADDR_W'({dense_rd_code_i, dense_rd_bank_i}) * DENSE_ADDR_W'(DENSE_ROWS)
-          + DENSE_ADDR_W'(dense_rd_row_i);
-    end else begin
-      dense_addr = dense_waddr_q;
-    end
-    for (int unsigned bit_index = 0; bit_index < DENSE_W; bit_index++) begin
-      dense_wdata[bit_index] = dense_data_q[(bit_index%LANES)%WORD_W];
-      dense_wmask[bit_index] = dense_word_q[bit_index/LANES][(bit_index%LANES)/WORD_W];
-    end
-  end
-
-  dj_ram_1rw #(
-      .DEPTH(DENSE_DEPTH),
-      .WIDTH(DENSE_W)
-  ) u_dense_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (dense_rd_en_i || dense_write_q),
-      .we_i   (dense_write_q),
-      .addr_i (dense_addr),
-      .wdata_i(dense_wdata),
-      .wmask_i(dense_wmask),
-      .rdata_o(dense_rdata)
-  );
-
-  // dense rows are registered at the port for the same route
-  logic [1:0] dense_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dense_read_q <= '0;
-    end else begin
-      dense_read_q <= {dense_read_q[0], dense_rd_en_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dense_read_q[1]) begin
-      dense_rd_data_o <= dense_rdata;
-    end
-  end
-
 `ifndef SYNTHESIS
-  initial assert ((1 << PART_BITS) == PARTS);
-  initial assert (SHIFT_W <= Z_W);
-
   shadow_never_written_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_any |-> ref_q[req_code][req_bank] == '0);
@@ -802,21 +600,43 @@ module dj_codetab
 
   encoder_owns_gen_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_gen |-> enc_hold_o && !gen_rd_en_i && !enc_busy_i);
+      write_gen |-> enc_hold_o && ram_offer_q && !enc_busy_i);
 
   encoder_owns_dense_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_dense |-> enc_hold_o && !dense_rd_en_i && !enc_busy_i);
+      write_dense |-> enc_hold_o && ram_offer_q && !enc_busy_i);
 
-  gen_write_clear_of_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_write_q |-> !gen_rd_en_i);
+  // verilog_format: off
+  offer_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_offer |-> req_in_range && !req_busy && !enc_busy_i
+      && (req_q.region == TAB_GEN || req_q.region == TAB_DENSE));
+  // verilog_format: on
 
-  dense_write_clear_of_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dense_write_q |-> !dense_rd_en_i);
+  hold_through_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_offer |=> enc_hold_o);
+
+  // verilog_format: off
+  ram_port_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_wr_valid_o == $past(write_shift || ram_offer));
+  // verilog_format: on
+
+  // verilog_format: off
+  ram_port_holds_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_wr_valid_o |-> req_valid_q && !req_q.commit && ram_wr_code_o == req_code
+      && ram_wr_bank_o == req_bank && ram_wr_region_o == req_q.region
+      && ram_wr_index_o == req_q.index && ram_wr_data_o == req_q.data);
+  // verilog_format: on
+
+  offer_answered_or_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_offer_q |-> (write_gen || write_dense) == !enc_busy_i);
 
   write_lands_before_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shift_write_q || gen_write_q || dense_write_q || param_we_q[0] != '0 || param_we_q[1] != '0
+      ram_wr_valid_o || $past(ram_wr_valid_o) || param_we_q[0] != '0 || param_we_q[1] != '0
       |-> !commit_flip);
 
   param_write_held :

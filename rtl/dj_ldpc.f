@@ -8,6 +8,7 @@ rtl/dj_shift.sv
 rtl/dj_regs.sv
 rtl/dj_jobq.sv
 rtl/dj_codetab.sv
+rtl/dj_codetab_ram.sv
 rtl/dj_stats.sv
 rtl/dj_llrin.sv
 rtl/dj_sched.sv

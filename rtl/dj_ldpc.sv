@@ -58,6 +58,12 @@ module dj_ldpc
   logic     [     CODES-1:0]   tab_active;
   logic     [     CODES-1:0]   tab_busy;
   dj_code_t                    code         [CODES][2];
+  logic                        tab_wr_valid;
+  logic     [    SLOT_W-1:0]   tab_wr_code;
+  logic                        tab_wr_bank;
+  dj_tab_region_e              tab_wr_region;
+  logic     [TAB_INDEX_W-1:0]  tab_wr_index;
+  logic     [          31:0]   tab_wr_data;
   logic     [     ERR_W-1:0]   err_event;
   logic                        stats_clear;
   logic                        stats_rd;
@@ -257,21 +263,42 @@ module dj_ldpc
       .enc_release_bank_i(enc_release_bank),
       .enc_busy_i        (enc_busy),
       .enc_hold_o        (enc_hold),
-      .shift_rd_en_i     (issue.valid),
-      .shift_rd_code_i   (issue.code),
-      .shift_rd_bank_i   (issue.bank),
-      .shift_rd_col_i    (issue.col),
-      .shift_rd_data_o   (shift_rd_data),
-      .gen_rd_en_i       (gen_rd_en),
-      .gen_rd_code_i     (gen_rd_code),
-      .gen_rd_bank_i     (gen_rd_bank),
-      .gen_rd_row_i      (gen_rd_row),
-      .gen_rd_data_o     (gen_rd_data),
-      .dense_rd_en_i     (dense_rd_en),
-      .dense_rd_code_i   (dense_rd_code),
-      .dense_rd_bank_i   (dense_rd_bank),
-      .dense_rd_row_i    (dense_rd_row),
-      .dense_rd_data_o   (dense_rd_data)
+      .ram_wr_valid_o    (tab_wr_valid),
+      .ram_wr_code_o     (tab_wr_code),
+      .ram_wr_bank_o     (tab_wr_bank),
+      .ram_wr_region_o   (tab_wr_region),
+      .ram_wr_index_o    (tab_wr_index),
+      .ram_wr_data_o     (tab_wr_data)
+  );
+
+  // code-table RAMs, a unit of their own beside the parameter registers
+  dj_codetab_ram #(
+      .CFG(CFG)
+  ) u_codetab_ram (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .wr_valid_i     (tab_wr_valid),
+      .wr_code_i      (tab_wr_code),
+      .wr_bank_i      (tab_wr_bank),
+      .wr_region_i    (tab_wr_region),
+      .wr_index_i     (tab_wr_index),
+      .wr_data_i      (tab_wr_data),
+      .enc_busy_i     (enc_busy),
+      .shift_rd_en_i  (issue.valid),
+      .shift_rd_code_i(issue.code),
+      .shift_rd_bank_i(issue.bank),
+      .shift_rd_col_i (issue.col),
+      .shift_rd_data_o(shift_rd_data),
+      .gen_rd_en_i    (gen_rd_en),
+      .gen_rd_code_i  (gen_rd_code),
+      .gen_rd_bank_i  (gen_rd_bank),
+      .gen_rd_row_i   (gen_rd_row),
+      .gen_rd_data_o  (gen_rd_data),
+      .dense_rd_en_i  (dense_rd_en),
+      .dense_rd_code_i(dense_rd_code),
+      .dense_rd_bank_i(dense_rd_bank),
+      .dense_rd_row_i (dense_rd_row),
+      .dense_rd_data_o(dense_rd_data)
   );
 
   dj_stats #(
@@ -496,6 +523,15 @@ module dj_ldpc
                    && !s_enc_ready_o && !m_enc_o.tvalid
                    && !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready && !axil_rsp_o.ar_ready
                    && !axil_rsp_o.b_valid && !axil_rsp_o.r_valid);
+
+  // the code-table RAMs store exactly the encoder RAM writes that dj_codetab answers
+  logic tab_wr_enc_ram;
+
+  assign tab_wr_enc_ram = tab_wr_valid && (tab_wr_region == TAB_GEN || tab_wr_region == TAB_DENSE);
+
+  tab_ram_write_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      tab_wr_enc_ram |=> tab_req_ready == !$past(enc_busy) && !tab_rsp_err);
 `endif
 
 endmodule

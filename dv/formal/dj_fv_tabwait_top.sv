@@ -93,6 +93,12 @@ module dj_fv_tabwait_top
   logic         [                   7:0]       tab_valid_reg;
   logic         [                   7:0]       tab_active_reg;
   logic         [                   7:0]       tab_busy;
+  logic                                        tab_wr_valid;
+  logic         [            SLOT_W-1:0]       tab_wr_code;
+  logic                                        tab_wr_bank;
+  dj_tab_region_e                              tab_wr_region;
+  logic         [       TAB_INDEX_W-1:0]       tab_wr_index;
+  logic         [                  31:0]       tab_wr_data;
   logic                                        enc_busy;
   logic                                        enc_hold;
   logic                                        enc_acquire;
@@ -143,7 +149,7 @@ module dj_fv_tabwait_top
       .stats_rdata_i  (stats_rdata_i)
   );
 
-  // the decoder holds no bank and reads no shift row, which only removes refused writes
+  // the decoder holds no bank, which only removes refused writes
   dj_codetab #(
       .CFG(CFG)
   ) u_codetab (
@@ -171,21 +177,42 @@ module dj_fv_tabwait_top
       .enc_release_bank_i(enc_release_bank),
       .enc_busy_i        (enc_busy),
       .enc_hold_o        (enc_hold),
-      .shift_rd_en_i     (1'b0),
-      .shift_rd_code_i   ('0),
-      .shift_rd_bank_i   (1'b0),
-      .shift_rd_col_i    ('0),
-      .shift_rd_data_o   (),
-      .gen_rd_en_i       (gen_rd_en),
-      .gen_rd_code_i     (gen_rd_code),
-      .gen_rd_bank_i     (gen_rd_bank),
-      .gen_rd_row_i      (gen_rd_row),
-      .gen_rd_data_o     (gen_rd_data),
-      .dense_rd_en_i     (dense_rd_en),
-      .dense_rd_code_i   (dense_rd_code),
-      .dense_rd_bank_i   (dense_rd_bank),
-      .dense_rd_row_i    (dense_rd_row),
-      .dense_rd_data_o   (dense_rd_data)
+      .ram_wr_valid_o    (tab_wr_valid),
+      .ram_wr_code_o     (tab_wr_code),
+      .ram_wr_bank_o     (tab_wr_bank),
+      .ram_wr_region_o   (tab_wr_region),
+      .ram_wr_index_o    (tab_wr_index),
+      .ram_wr_data_o     (tab_wr_data)
+  );
+
+  // the decoder reads no shift row
+  dj_codetab_ram #(
+      .CFG(CFG)
+  ) u_codetab_ram (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (tab_wr_valid),
+      .wr_code_i      (tab_wr_code),
+      .wr_bank_i      (tab_wr_bank),
+      .wr_region_i    (tab_wr_region),
+      .wr_index_i     (tab_wr_index),
+      .wr_data_i      (tab_wr_data),
+      .enc_busy_i     (enc_busy),
+      .shift_rd_en_i  (1'b0),
+      .shift_rd_code_i('0),
+      .shift_rd_bank_i(1'b0),
+      .shift_rd_col_i ('0),
+      .shift_rd_data_o(),
+      .gen_rd_en_i    (gen_rd_en),
+      .gen_rd_code_i  (gen_rd_code),
+      .gen_rd_bank_i  (gen_rd_bank),
+      .gen_rd_row_i   (gen_rd_row),
+      .gen_rd_data_o  (gen_rd_data),
+      .dense_rd_en_i  (dense_rd_en),
+      .dense_rd_code_i(dense_rd_code),
+      .dense_rd_bank_i(dense_rd_bank),
+      .dense_rd_row_i (dense_rd_row),
+      .dense_rd_data_o(dense_rd_data)
   );
 
   dj_enc #(

@@ -23,7 +23,7 @@ module tb_dj_ram;
       .DEPTH     (288),
       .WIDTH     (168),
       .WRITE_MASK(1'b1),
-      .USERS     ("u_ldpc.u_codetab.u_shift_ram")
+      .USERS     ("u_ldpc.u_codetab_ram.u_shift_ram")
   ) u_1r1w_288x168 (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -91,7 +91,7 @@ module tb_dj_ram;
   dj_ram_1rw_check #(
       .DEPTH(1280),
       .WIDTH(432),
-      .USERS("u_ldpc.u_codetab.u_gen_ram")
+      .USERS("u_ldpc.u_codetab_ram.u_gen_ram")
   ) u_1rw_1280x432 (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -102,7 +102,7 @@ module tb_dj_ram;
   dj_ram_1rw_check #(
       .DEPTH(128),
       .WIDTH(480),
-      .USERS("u_ldpc.u_codetab.u_dense_ram")
+      .USERS("u_ldpc.u_codetab_ram.u_dense_ram")
   ) u_1rw_128x480 (
       .clk_i   (clk),
       .rst_ni  (rst_n),
