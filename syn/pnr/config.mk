@@ -43,12 +43,13 @@ export CORNERS = slow fast
 
 # floorplan and power
 export CORE_UTILIZATION = 35
-# Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros (28, 52 and 12), which
-# cannot be spread like cells. At 35% the die of dj_codetab grew to about 4 mm across with
-# a clock tree 4 ns deep, so these cores are sized to the macros with their halos and the
-# edge channel. The macro placer found no arrangement for dj_out at 50%, so dj_llrin, whose
-# short macros double in area with their halos, is filled to 40%.
-ifeq ($(PNR_UNIT),dj_codetab)
+# Most of the area of dj_codetab_ram, dj_llrin and dj_out is SRAM macros (28, 52 and 12), which
+# cannot be spread like cells. At 35% the die of the code table, then one unit with its
+# parameter registers, grew to about 4 mm across with a clock tree 4 ns deep, so these cores
+# are sized to the macros with their halos and the edge channel. The macro placer found no
+# arrangement for dj_out at 50%, so dj_llrin, whose short macros double in area with their
+# halos, is filled to 40%.
+ifeq ($(PNR_UNIT),dj_codetab_ram)
 export CORE_UTILIZATION = 50
 endif
 # At 20 and 24 lanes the global router of the installed OpenROAD stopped on a heap underflow
@@ -67,9 +68,10 @@ endif
 # ring's via stacks within spacing of the Metal3 pins at the die edge, so the margin is widened.
 export CORE_MARGIN = 25
 export PLACE_DENSITY = 0.60
-# dj_codetab with the check-node word stopped on the heap underflow of the global router (GRT-0183)
-# in the repair after global routing at a density of 0.60, so its cells are placed at 0.62.
-ifeq ($(PNR_UNIT),dj_codetab)
+# The code table with the check-node word, still one unit with its parameter registers, stopped
+# on the heap underflow of the global router (GRT-0183) in the repair after global routing at a
+# density of 0.60. The cells between the macros of dj_codetab_ram are placed at 0.62.
+ifeq ($(PNR_UNIT),dj_codetab_ram)
 export PLACE_DENSITY = 0.62
 endif
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
@@ -110,9 +112,9 @@ endif
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
-# The clock tree of dj_codetab drove its 28 macros in clusters of four up to 1.5 mm across.
-# Pairs within 300 um shorten the wire from each leaf buffer to its macros.
-ifeq ($(PNR_UNIT),dj_codetab)
+# The clock tree of the code table drove its 28 macros in clusters of four up to 1.5 mm across.
+# Pairs within 300 um shorten the wire from each leaf buffer to the macros of dj_codetab_ram.
+ifeq ($(PNR_UNIT),dj_codetab_ram)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 300
 endif

@@ -13,10 +13,13 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # clock pin at the slow and at the fast corner of the routed tree of the unit's previous
 # finished run (flow report 6_routed_latency.rpt), or the estimate of the clock tree step
 # where the unit has no such run. The final report times every run against its own routed
-# tree as well.
+# tree as well. dj_codetab and dj_codetab_ram have no run of their own yet, so both figures
+# are estimates: the macro unit takes the routed figure of the code table when it was one
+# unit, and the flop unit that of dj_regs.
 set latencies {
   dj_regs    {0.605 0.277}
-  dj_codetab {2.340 1.344}
+  dj_codetab {0.605 0.277}
+  dj_codetab_ram {2.340 1.344}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.594 0.284}
   dj_out     {1.709 0.808}
@@ -95,8 +98,12 @@ set nets [subst {
          {dj_regs tab_valid_i dj_regs tab_active_i dj_jobq tab_valid_i dj_jobq tab_active_i dj_enc valid_i dj_enc active_i}
   $logic {dj_codetab busy_o}  {dj_regs tab_busy_i}
   $flop  {dj_codetab code_o}  {dj_jobq code_i dj_llrin code_i dj_sched code_i dj_out code_i dj_enc code_i}
-  $flop  {dj_codetab shift_rd_data_o}  {dj_part shift_i}
-  $field {dj_codetab gen_rd_data_o dj_codetab dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
+  $flop  {dj_codetab ram_wr_valid_o dj_codetab ram_wr_code_o dj_codetab ram_wr_bank_o dj_codetab ram_wr_region_o
+          dj_codetab ram_wr_index_o dj_codetab ram_wr_data_o}
+         {dj_codetab_ram wr_valid_i dj_codetab_ram wr_code_i dj_codetab_ram wr_bank_i dj_codetab_ram wr_region_i
+          dj_codetab_ram wr_index_i dj_codetab_ram wr_data_i}
+  $flop  {dj_codetab_ram shift_rd_data_o}  {dj_part shift_i}
+  $field {dj_codetab_ram gen_rd_data_o dj_codetab_ram dense_rd_data_o}  {dj_enc gen_rd_data_i dj_enc dense_rd_data_i}
 
   $logic {dj_regs stats_clear_o}  {dj_stats clear_i}
   $flop  {dj_regs stats_addr_o dj_regs stats_rd_o}  {dj_stats rd_addr_i dj_stats rd_en_i}
@@ -109,7 +116,8 @@ set nets [subst {
   $field {dj_llrin llr_rd_data_o}  {dj_part llr_i}
 
   $flop  {dj_sched issue_o}
-         {dj_codetab shift_rd_en_i dj_codetab shift_rd_code_i dj_codetab shift_rd_bank_i dj_codetab shift_rd_col_i
+         {dj_codetab_ram shift_rd_en_i dj_codetab_ram shift_rd_code_i dj_codetab_ram shift_rd_bank_i
+          dj_codetab_ram shift_rd_col_i
           dj_llrin llr_rd_en_i dj_llrin llr_rd_buf_i dj_llrin llr_rd_col_i dj_part issue_i}
   $flop  {dj_sched part_en_o}  {dj_part en_i dj_llrin llr_rd_en_i}
   $flop  {dj_sched short_lanes_o}  {dj_part short_lanes_i}
@@ -146,11 +154,14 @@ set nets [subst {
          {dj_codetab enc_acquire_i dj_codetab enc_acquire_code_i dj_codetab enc_acquire_bank_i}
   $flop  {dj_enc release_o dj_enc release_code_o dj_enc release_bank_o}
          {dj_codetab enc_release_i dj_codetab enc_release_code_i dj_codetab enc_release_bank_i}
-  $logic {dj_enc busy_o}  {dj_codetab enc_busy_i}
+  $logic {dj_enc busy_o}  {dj_codetab enc_busy_i dj_codetab_ram enc_busy_i}
   $flop  {dj_enc gen_rd_en_o dj_enc gen_rd_code_o dj_enc gen_rd_bank_o dj_enc gen_rd_row_o}
-         {dj_codetab gen_rd_en_i dj_codetab gen_rd_code_i dj_codetab gen_rd_bank_i dj_codetab gen_rd_row_i}
-  $flop  {dj_enc dense_rd_code_o dj_enc dense_rd_bank_o}  {dj_codetab dense_rd_code_i dj_codetab dense_rd_bank_i}
-  $logic {dj_enc dense_rd_en_o dj_enc dense_rd_row_o}  {dj_codetab dense_rd_en_i dj_codetab dense_rd_row_i}
+         {dj_codetab_ram gen_rd_en_i dj_codetab_ram gen_rd_code_i dj_codetab_ram gen_rd_bank_i
+          dj_codetab_ram gen_rd_row_i}
+  $flop  {dj_enc dense_rd_code_o dj_enc dense_rd_bank_o}
+         {dj_codetab_ram dense_rd_code_i dj_codetab_ram dense_rd_bank_i}
+  $logic {dj_enc dense_rd_en_o dj_enc dense_rd_row_o}
+         {dj_codetab_ram dense_rd_en_i dj_codetab_ram dense_rd_row_i}
   $flop  {dj_enc stray_err_o dj_enc code_err_o dj_enc len_err_o}  {dj_regs err_event_i}
 }]
 

@@ -16,12 +16,12 @@ set ::env(RTLMP_FENCE_LY) [expr {$core_ly + $channel_y}]
 set ::env(RTLMP_FENCE_UY) [expr {$core_uy - $channel_y}]
 puts "macro fence $::env(RTLMP_FENCE_LX) $::env(RTLMP_FENCE_LY) $::env(RTLMP_FENCE_UX) $::env(RTLMP_FENCE_UY) um"
 
-# The macro placer leaves this fence and sets the 28 macros of dj_codetab against the
-# core edges, where the nets of the edge pins can cross them only on Metal5. Those
-# macros are placed here in three columns in the middle of the core instead. The
+# The macro placer leaves this fence and sets the 28 code-table macros of dj_codetab_ram
+# against the core edges, where the nets of the edge pins can cross them only on Metal5.
+# Those macros are placed here in three columns in the middle of the core instead. The
 # pins of a macro lie along one long side, so two macros are stacked with their pin
 # sides facing a shared channel, and the pin-free sides of neighbouring pairs meet.
-if {$::env(DESIGN_NAME) eq "dj_codetab"} {
+if {$::env(DESIGN_NAME) eq "dj_codetab_ram"} {
   set pin_channel 100.0
   set back_gap 1.0
   set column_gap 160.0
@@ -36,7 +36,7 @@ if {$::env(DESIGN_NAME) eq "dj_codetab"} {
     }
   }
   if {[dict size $macros] != 28} {
-    error "expected 28 macros in dj_codetab, found [dict size $macros]"
+    error "expected 28 macros in dj_codetab_ram, found [dict size $macros]"
   }
 
   proc macro_height {inst} {

@@ -16,6 +16,7 @@ all_units=(
   dj_part:DJ_CFG_L4
   dj_regs
   dj_codetab
+  dj_codetab_ram
   dj_jobq
   dj_stats
   dj_llrin:DJ_CFG_L16
