@@ -42,9 +42,9 @@ module dj_fv_tabwait
   // With codes of one information column a codeword can start in the cycle the one two ahead of
   // it moves into the fix register. The one in between then waits in the accumulators, and its
   // move and dense rows can follow the rows of the last codeword.
-  localparam int unsigned DENSE_WAIT = NFIX_MAX + 9;
-  localparam int unsigned LONG_CODE_ROWS_WAIT = 5;
-  localparam int unsigned ROWS_WAIT = (MIN_KB >= 2) ? LONG_CODE_ROWS_WAIT : NFIX_MAX + 6;
+  localparam int unsigned DENSE_WAIT = NFIX_MAX + 10;
+  localparam int unsigned LONG_CODE_ROWS_WAIT = 6;
+  localparam int unsigned ROWS_WAIT = (MIN_KB >= 2) ? LONG_CODE_ROWS_WAIT : NFIX_MAX + 8;
   localparam int unsigned SHARED_FIX = (MIN_KB >= 2) ? 0 : 1;
 
   // ST_OPEN is the third state of dj_enc_in

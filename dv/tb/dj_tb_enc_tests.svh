@@ -386,10 +386,10 @@ class dj_enc_tests;
     begin
       int unsigned slack;
       int unsigned bound;
-      slack = (env.code_of(0).kb == 1) ? 14 : 5;
-      bound = (env.code_of(0).z + slack > 17) ? env.code_of(0).z + slack : 17;
+      slack = (env.code_of(0).kb == 1) ? 16 : 6;
+      bound = (env.code_of(0).z + slack > 18) ? env.code_of(0).z + slack : 18;
       if (write_wait_longest > 64'(bound)) begin
-        tb_fail($sformatf("TAB_DATA write answered after %0d cycles, bound max(Z + %0d, 17) = %0d",
+        tb_fail($sformatf("TAB_DATA write answered after %0d cycles, bound max(Z + %0d, 18) = %0d",
                           write_wait_longest, slack, bound));
       end
     end

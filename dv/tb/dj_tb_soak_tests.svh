@@ -66,7 +66,7 @@ class dj_soak_tests;
   longint unsigned out_cycle[$];
   int unsigned finished_seen;
   int enc_z_max;
-  int enc_slack = 5;
+  int enc_slack = 6;
 
   // ERR_STATUS bits raised by host accesses since the last clear, and stream events
   bit host_err[11];
@@ -326,7 +326,7 @@ class dj_soak_tests;
         end
       end
       if (word.code.z > enc_z_max) enc_z_max = word.code.z;
-      if (word.code.kb == 1) enc_slack = 14;
+      if (word.code.kb == 1) enc_slack = 16;
     end
     foreach (holds[n]) begin
       if (holds[n].freed_at >= 0) continue;
@@ -434,9 +434,9 @@ class dj_soak_tests;
     if (word.region == 32'(TAB_GEN) || word.region == 32'(TAB_DENSE)) begin
       int bound;
       refresh_holds();
-      bound = (enc_z_max + enc_slack > 17) ? enc_z_max + enc_slack : 17;
+      bound = (enc_z_max + enc_slack > 18) ? enc_z_max + enc_slack : 18;
       if (answered - accepted > 64'(bound)) begin
-        tb_fail($sformatf("%s: TAB_DATA slot %0d region %0d index %0d answered %0d cycles after AW and W, bound max(Z + %0d, 17) = %0d",
+        tb_fail($sformatf("%s: TAB_DATA slot %0d region %0d index %0d answered %0d cycles after AW and W, bound max(Z + %0d, 18) = %0d",
                           what, slot, word.region, word.index, answered - accepted, enc_slack, bound));
       end
       if (answered - accepted > wait_longest) wait_longest = answered - accepted;

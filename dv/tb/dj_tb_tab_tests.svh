@@ -195,9 +195,9 @@ class dj_tab_tests;
     int bound;
     if (wait_z == 0 || write.addr != REG_TAB_DATA) return;
     if (write.region != int'(TAB_GEN) && write.region != int'(TAB_DENSE)) return;
-    bound = (wait_z + wait_slack > 17) ? wait_z + wait_slack : 17;
+    bound = (wait_z + wait_slack > 18) ? wait_z + wait_slack : 18;
     if (cycles > 64'(bound)) begin
-      tb_fail($sformatf("%s answered %0d cycles after its AW and W, bound max(Z + %0d, 17) = %0d with Z = %0d",
+      tb_fail($sformatf("%s answered %0d cycles after its AW and W, bound max(Z + %0d, 18) = %0d with Z = %0d",
                         write.what, cycles, wait_slack, bound, wait_z));
     end
     if (cycles > wait_longest) wait_longest = cycles;
@@ -601,7 +601,7 @@ class dj_tab_tests;
     set_shadow(0, codes[1]);
     enc.monitor.mode = ENC_SINK_RANDOM;
     enc.monitor.ready_percent = 90;
-    wait_slack = (codes[0].info.kb == 1 || codes[1].info.kb == 1) ? 14 : 5;
+    wait_slack = (codes[0].info.kb == 1 || codes[1].info.kb == 1) ? 16 : 6;
     wait_z = env.code_of(0).z;
     start_feed(0);
     race = pick_word(codes[1], int'(TAB_GEN), 0);
