@@ -430,10 +430,10 @@ after the first four.
 A host write to the generator or dense-row region of any slot waits while the
 encoder reads those RAMs for a codeword. From the third cycle after both its
 AW and W transfers have been accepted, the encoder starts no new codeword until
-the write is stored, so its write response is valid at most ``max(Z + 5, 17)``
+the write is stored, so its write response is valid at most ``max(Z + 6, 18)``
 cycles after those transfers, with ``Z`` of the last codeword the encoder
 started. Where codes with ``Kb = 1`` are streamed, which only a build of two
-partitions accepts, the bound is ``max(Z + 14, 17)``.
+partitions accepts, the bound is ``max(Z + 16, 18)``.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as

@@ -10,30 +10,31 @@ the other slot issues, which hides the loop latency of the check update.
 Units
 -----
 
-============ ================================================================================
-Unit         Role
-============ ================================================================================
-dj_regs      AXI4-Lite slave, registers, error status, interrupt, code-table access port
-dj_jobq      submission queue with validation and binding at push, completion queue
-dj_codetab   code slots, two banks each, parameters in flops, shift, generator and dense-row RAMs,
-             commit, bank reference counts
-dj_llrin     LLR intake, requantization, gearbox into block-column words, LLR frame buffers
-dj_sched     admission, pass issue for two slots, iteration count, termination, results
-dj_part      one partition: α generation, forward rotate, VNU lanes, reverse rotate, CNU
-dj_agen      α of every edge in row order from the row state and ``k`` (stage R)
-dj_shift     circulant rotate of one block-column word, one pipeline stage
-dj_vnu       the variable-node lanes of one partition (two stages)
-dj_cnu       row accumulators, row state of both slots, edge-sign memory
-dj_synd      cross-partition sign and parity exchange, syndrome, flip count
-dj_mexch     minimum merge of full min-sum mode across the partitions, two compare levels
-dj_out       admission-order list, hard-decision buffers, information-bit extraction, output
-dj_beat_pack lane alignment, gearbox and output beat register of dj_out and dj_enc_out
-dj_stats     statistics counters
-dj_enc       encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
-dj_enc_in    encoder input stream, bank binding, length check, gearbox into information columns
-dj_enc_core  staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
-dj_enc_out   information-column RAM, transmitted-order walk, gearbox, encoder output stream
-============ ================================================================================
+=============== ================================================================================
+Unit            Role
+=============== ================================================================================
+dj_regs         AXI4-Lite slave, registers, error status, interrupt, code-table access port
+dj_jobq         submission queue with validation and binding at push, completion queue
+dj_codetab      code slots, two banks each, parameters in flops, written flags, commit, bank
+                reference counts, table request port
+dj_codetab_ram  shift, generator and dense-row RAMs, their write registers and read-port registers
+dj_llrin        LLR intake, requantization, gearbox into block-column words, LLR frame buffers
+dj_sched        admission, pass issue for two slots, iteration count, termination, results
+dj_part         one partition: α generation, forward rotate, VNU lanes, reverse rotate, CNU
+dj_agen         α of every edge in row order from the row state and ``k`` (stage R)
+dj_shift        circulant rotate of one block-column word, one pipeline stage
+dj_vnu          the variable-node lanes of one partition (two stages)
+dj_cnu          row accumulators, row state of both slots, edge-sign memory
+dj_synd         cross-partition sign and parity exchange, syndrome, flip count
+dj_mexch        minimum merge of full min-sum mode across the partitions, two compare levels
+dj_out          admission-order list, hard-decision buffers, information-bit extraction, output
+dj_beat_pack    lane alignment, gearbox and output beat register of dj_out and dj_enc_out
+dj_stats        statistics counters
+dj_enc          encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
+dj_enc_in       encoder input stream, bank binding, length check, gearbox into information columns
+dj_enc_core     staging columns, shift-and-accumulate engines, parity accumulators, dense-row fix
+dj_enc_out      information-column RAM, transmitted-order walk, gearbox, encoder output stream
+=============== ================================================================================
 
 The FIFO ``dj_fifo``, the RAM wrappers ``dj_ram_1r1w`` and ``dj_ram_1rw``, the
 clock gate ``dj_clkgate`` and the reset synchronizer ``dj_rst_sync`` are used
@@ -51,6 +52,35 @@ positions F, and the column write ``dj_enc_col_t``.
 Code parameters
 ---------------
 
+The code table is built from two units that sit side by side in dj_ldpc and
+are laid out apart. dj_codetab holds only flops: the request port, the
+parameter banks with their written flags, the commit check and the bank
+reference counts. dj_codetab_ram holds the shift, generator and dense-row RAMs,
+the registers that write them and the registers of their read ports, all
+beside the macros. The decoder and the encoder read the RAMs from
+dj_codetab_ram directly. Laid out as one unit, the parameter registers spread
+across the field of 28 macros, and their clock tree came out about 1.7 ns
+apart from the macro tree, so that early port flops needed hold delay and late
+ones missed setup.
+
+dj_codetab sends every RAM write to dj_codetab_ram over a port of registers,
+and dj_codetab_ram sends nothing back. The port registers drive nothing else
+inside dj_codetab, so every path between the two units runs from a flop in
+dj_codetab to a flop in dj_codetab_ram, and neither unit has a path from an
+input to an output toward the other.
+
+=================== ============ ====================================================
+Port of dj_codetab  Width        Meaning
+=================== ============ ====================================================
+``ram_wr_valid_o``  1            an accepted shift write, or the offer of a generator
+                                 or dense-row write
+``ram_wr_code_o``   3            slot
+``ram_wr_bank_o``   1            bank, the one that was inactive at the decision
+``ram_wr_region_o`` 3            region (shift, generator or dense row)
+``ram_wr_index_o``  12           index within the region
+``ram_wr_data_o``   32           the word of ``TAB_DATA``
+=================== ============ ====================================================
+
 dj_codetab keeps every bank's parameters in flops and drives all of them on
 ``code_o[slot][bank]``. A bank bound to a job cannot be written, so every unit
 reads a job's parameters from ``code_o`` with the job's slot and bank and may
@@ -61,13 +91,14 @@ commit check's bank select, which has a cycle of its own. ``valid_o``,
 the unit, so they can be placed at the pins. Each is loaded in every cycle with
 the next state of the internal registers it copies and shows their value in the
 same cycle.
+
 Shifts live in a two-port RAM with one row per (slot, bank, column slot) holding
 the ``P x 6`` shifts of that column slot. The row is read in stage I and is available in stage F.
 
 The generator and dense-row RAMs are read only by the encoder, and their rows
-are registered once more at the dj_codetab port (432 and 480 flops in the
+are registered once more at the dj_codetab_ram port (432 and 480 flops in the
 shipped build, loaded two cycles after a read), so each leaves the unit from a
-flop with nothing after it. In the first layout of dj_codetab the generator row
+flop with nothing after it. In the first layout of the code table the generator row
 spent about 4.1 ns in the wrapper's macro-row select and on wire across the
 macro field after its capture flops, which left the encoder too little of the
 cycle. A generator or dense row therefore reaches the encoder in the third cycle
@@ -94,26 +125,54 @@ added cycles cost no throughput.
 Request                              Decided                       Ready high     Takes effect
 ==================================== ============================= ============== ======================
 refused write                        R + 1                         R + 2          none
-parameter or shift write             R + 1                         R + 2          end of R + 2
+parameter write                      R + 1                         R + 2          end of R + 2
+shift write                          R + 1                         R + 2          end of R + 3
 generator or dense-row write         first cycle from R + 2 with   decision + 1   end of decision + 1
-                                     the RAM free
+                                     ``enc_busy_i`` low in it and
+                                     in the cycle before
 commit                               R + 2                         R + 3          end of R + 3
 ==================================== ============================= ============== ======================
 
-A write is decided in one cycle and lands in the next. The bank valid bit
-changes at the end of the decision cycle. The parameter registers and their
-written flags are loaded in the next cycle under 16 one-hot bank write enables
-registered in the decision cycle, with the index and data still in the request
-register, and a RAM is written in that cycle from registers that hold its
-strobe, address, data and word enables. In the first layout of dj_codetab the
-path from ``tab_req_i`` through the request decode into the enables, addresses
-and data of the 28 macros took about 9.4 ns at the slow corner, and in the
-layout with the request register the decision's fanout into the enables of the
-2,128 parameter registers missed setup by 0.37 ns. A commit flips the active
-bank at the end of the cycle in which its ready is high, so ``active_o`` and
+The bank valid bit changes at the end of the decision cycle. The parameter
+registers and their written flags are loaded in the next cycle under 16 one-hot
+bank write enables registered in the decision cycle, with the index and data
+still in the request register. In the first layout of the code table the path
+from ``tab_req_i`` through the request decode into the enables, addresses and
+data of the 28 macros took about 9.4 ns at the slow corner, and in the layout
+with the request register the decision's fanout into the enables of the 2,128
+parameter registers missed setup by 0.37 ns. A commit flips the active bank at
+the end of the cycle in which its ready is high, so ``active_o`` and
 ``valid_o`` show the new bank from the cycle in which BVALID first rises.
-dj_codetab checks whether the shadow is busy in the decision cycle, two cycles
-after the AW and W transfers.
+dj_codetab checks whether the shadow is busy in cycle R + 1, two cycles after
+the AW and W transfers, and refuses a write to a busy shadow there.
+
+A RAM write crosses the write port in the cycle after it leaves the request
+register, and dj_codetab_ram writes the RAM from its own write registers (the
+strobe, the address, the data and the word or field enables) one cycle later.
+The write registers load whenever the port is valid for their region, so
+``enc_busy_i`` reaches only the strobes. A shift write is decided in R + 1 like
+a parameter write, and it crosses the port in R + 2 and is written at the end of
+R + 3. A generator or dense-row write goes through an offer, because a
+codeword can move into the encoder's fix register in the cycle after a cycle
+with ``enc_busy_i`` low and read its first dense row in the cycle after that,
+which is the landing cycle. Both units therefore look at ``enc_busy_i`` in the
+cycle in which the offer crosses the port, and the write is taken only if the
+encoder is still off its RAMs.
+
+===== ===================================================== ===========================================
+Cycle dj_codetab                                            dj_codetab_ram
+===== ===================================================== ===========================================
+O     a good write is waiting and ``enc_busy_i`` is low, so
+      the offer is loaded into ``ram_wr_valid_o``
+O + 1 with ``enc_busy_i`` low the write is decided, the     with ``enc_busy_i`` low the strobe is set,
+      bank valid bit is cleared and ``enc_hold_o`` is still and the write registers load in either case
+      high. With ``enc_busy_i`` high the offer lapses, and
+      the next cycle with ``enc_busy_i`` low offers again
+O + 2 ``tab_req_ready_o`` is high and the hold is low       the RAM is written
+===== ===================================================== ===========================================
+
+The first offer can come in R + 1, before the hold is up, because a codeword
+that starts in R + 1 raises ``enc_busy_i`` in R + 2 and stops the decision.
 
 A commit is answered three cycles after it reaches dj_codetab. The request
 register holds the slot, the next cycle registers the shadow's parameters and
@@ -137,11 +196,13 @@ Reset and written flags
 Apart from the fields of parameter index 4, described below, only control
 state takes the asynchronous reset: the request valid bit, the ready, error and
 hold flops, the commit check flag, the active banks, the bank valid bits, the
-written flags, the reference counts, the parameter write enables, the RAM write
+written flags, the reference counts, the parameter write enables, the offer
+flag and the valid bit of the RAM write port in dj_codetab, and the RAM write
 strobes and the two-stage read strobes that load the generator and dense-row
-port registers. The other parameter registers (2,128 flops in the shipped
-build), the request register, the commit check's registers and bank
-select, the RAM write registers and the port registers have no reset. Each of
+port registers in dj_codetab_ram. The other parameter registers (2,128 flops in
+the shipped build), the request register, the commit check's registers and bank
+select, the fields of the RAM write port, the RAM write registers and the port
+registers have no reset. Each of
 them is read only while a control bit with a reset marks it as loaded, except
 the ``valid_o``, ``active_o`` and ``busy_o`` registers, which are loaded in
 every cycle, during reset as well.
@@ -350,14 +411,14 @@ read's data arrives. The flop arrays have the same two-cycle read latency.
 The decoder's RAMs are read in stage I, and their data is used in stage F. The
 sizes are those of the shipped build.
 
-============================= ========== ============ ==================================== =========================================
-RAM                           Unit       Words x bits Read in stage I when                 Use in stage F
-============================= ========== ============ ==================================== =========================================
-LLR buffer, one per partition dj_llrin   54 x 400     the partition is enabled             λ register
-shifts                        dj_codetab 288 x 168    every column                         forward rotate by ``(Z - s) mod Z``,
-                                                                                           ``s`` carried on to stage B
-edge signs                    dj_cnu     36 x 480     enabled and not on the first pass    negation of α
-============================= ========== ============ ==================================== =========================================
+============================= ============== ============ ==================================== =========================================
+RAM                           Unit           Words x bits Read in stage I when                 Use in stage F
+============================= ============== ============ ==================================== =========================================
+LLR buffer, one per partition dj_llrin       54 x 400     the partition is enabled             λ register
+shifts                        dj_codetab_ram 288 x 168    every column                         forward rotate by ``(Z - s) mod Z``,
+                                                                                               ``s`` carried on to stage B
+edge signs                    dj_cnu         36 x 480     enabled and not on the first pass    negation of α
+============================= ============== ============ ==================================== =========================================
 
 The LLR buffer keeps column slot ``s`` of buffer ``b`` at ``16·b + s`` for
 ``s < 16`` and at ``48 + 2·b + (s - 16)`` otherwise (``32·b + s`` and
@@ -591,7 +652,7 @@ Encoder
 The encoder computes the circulant part ``c0`` with one shift-and-accumulate
 engine per information block column. An engine holds its column's ``Z``
 information bits and rotates them by one lane within ``Z`` every cycle. In
-cycle ``t`` of a codeword dj_enc_core reads generator row ``t`` from dj_codetab,
+cycle ``t`` of a codeword dj_enc_core reads generator row ``t`` from dj_codetab_ram,
 which holds ``g(j,m)[t]`` for every ``j`` and ``m``, and every engine adds its
 rotated column into parity accumulator ``m`` wherever its bit is set. After
 ``Z`` rows the accumulators hold ``c0``. There are ``Nb - 1 = 71`` engines,
@@ -640,7 +701,7 @@ Stage Work
 I     generator row ``t`` is read (``gen_rd_*``); row 0 of a codeword can follow row
       ``Z - 1`` of the previous one in the next cycle
 G     the macro reads the row into the RAM wrapper's capture flops
-T     the wrapper's macro-row select and the route across dj_codetab into its port
+T     the wrapper's macro-row select and the route across dj_codetab_ram into its port
       register; on row 0 every engine ``j < Kb`` loads from staging
 E     the row is masked to ``j < Kb`` and ``m < Mb``; each accumulator adds the XOR over
       engines of generator bit and engine column; engines rotate by one lane
@@ -649,7 +710,7 @@ E     the row is masked to ``j < Kb`` and ``m < Mb``; each accumulator adds the 
 The three cycles after the read each have a budget of their own. The generator
 RAM (1,280 words, two rows of 1,024-word macros) takes up to 7.4 ns from clock
 to data at the slow corner, so stage G is given entirely to the macro and ends
-at the wrapper's capture flops. Stage T is spent inside dj_codetab on the row select
+at the wrapper's capture flops. Stage T is spent inside dj_codetab_ram on the row select
 and the wire to the port register, about 4.1 ns in its first layout. Stage E
 starts from that register, whose port is in the field class (the register sits
 between the macros, far from the pins), so dj_enc has 6.917 ns for the mask, the
@@ -707,18 +768,20 @@ Host writes
 
 The generator and dense-row RAMs are single-ported, and the encoder has them
 first. dj_codetab raises ``enc_hold_o`` while a host write to either RAM that
-passed its range and busy checks is waiting, from the cycle after that check,
-and the encoder then starts no new codeword. ``enc_busy_i`` is high while
-generator rows of a codeword are being read, while dense rows are still to be
-read and in the cycle a codeword moves into the fix register. The write is
-accepted only in a cycle in which the hold is already up, so it is accepted at
-the gap between two codewords, and its response follows. The write lands in the
-cycle after acceptance, which is free of encoder reads, because a
-generator read follows a start by one cycle and a dense-row read follows the
-move by one cycle. A read that is still in flight when ``enc_busy_i`` falls is not
-disturbed, because the RAM wrapper takes the macro output by the edge that
-accepts the write and holds it until the next read, and the dj_codetab port register takes
-it from there one cycle later.
+passed its range and busy checks is waiting, from the cycle after that check up
+to its decision, and the encoder then starts no new codeword. ``enc_busy_i`` is
+high while generator rows of a codeword are being read, while dense rows are
+still to be read and in the cycle a codeword moves into the fix register. The
+write is offered to dj_codetab_ram in a cycle with ``enc_busy_i`` low and
+decided in the next cycle if ``enc_busy_i`` is still low, so it is taken at the
+gap between two codewords, and its response follows. It lands in the cycle
+after the decision, which is free of encoder reads, because the hold keeps a
+codeword from starting in the decision cycle, a generator read follows a start
+by one cycle, and a dense-row read follows a move, which raises
+``enc_busy_i``, by one cycle. A read that is still in flight when
+``enc_busy_i`` falls is not disturbed, because its row reaches the port
+register of dj_codetab_ram two cycles after the read, before the earliest
+landing.
 
 The wait is counted from the cycle ``A`` in which the later of the AW and W
 transfers is accepted. The request reaches dj_codetab in cycle ``A + 1`` and is
@@ -730,10 +793,12 @@ four cycles after that start. A codeword starts behind another only while the
 fix register is free, so that one moves at once and reads its dense rows, at
 most eight, in the following cycles. The last codeword cannot move before the
 fix register is free again, which takes the end of those reads, three cycles of
-read pipeline and the output's take of the parity, so ``enc_busy_i`` is low in
-between. The write is accepted in the first cycle from ``A + 3`` with
-``enc_busy_i`` low, its ready is high in the next cycle, and its response is
-valid one cycle after that.
+read pipeline and the output's take of the parity, so ``enc_busy_i`` is low for
+at least two cycles in between. The write is decided in the first cycle from
+``A + 3`` with ``enc_busy_i`` low in it and in the cycle before, its ready is
+high in the next cycle, and its response is valid one cycle after that. A move
+can follow a single cycle with ``enc_busy_i`` low, and the offer made in that
+cycle then lapses and the write waits behind the move's dense rows.
 
 This relies on two starts being at least ``Kb + 3`` cycles apart, the shortest
 intake of a codeword, so that with ``Kb`` of 2 or more the codeword two ahead of
@@ -747,14 +812,14 @@ follow the rows of the last codeword.
 ================================ ================ =======================
 Build                            Kb of its codes  Longest wait (cycles)
 ================================ ================ =======================
-four partitions, as shipped      2 or more        ``max(Z + 5, 17)``
-two partitions                   1 or more        ``max(Z + 14, 17)``
+four partitions, as shipped      2 or more        ``max(Z + 6, 18)``
+two partitions                   1 or more        ``max(Z + 16, 18)``
 ================================ ================ =======================
 
 SymbiYosys proves both figures on a build of 16 lanes for any input stream,
 output backpressure and table contents (``make formal``, proofs tabwait and
 tabwait1, under Formal proofs in the Darjeeling-LDPC verification plan). Its
-covers reach both terms of ``max(Z + 5, 17)``, and with ``Kb = 1`` a wait
+covers reach both terms of ``max(Z + 6, 18)``, and with ``Kb = 1`` a wait
 longer than that.
 
 Storage
@@ -818,27 +883,31 @@ Synthesis leaves a buffer on most pass-through wires, and the flow removes every
 buffer of the netlist before placement, so that repair buffers only the nets
 that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
-floorplan is exercised by dj_codetab (28 macros) and dj_out (12 macros) at the
+floorplan is exercised by dj_codetab_ram (28 macros) and dj_out (12 macros) at the
 shipped size and by dj_llrin at 16 lanes (12 macros). The cell count of the
 16-lane dj_llrin after layout is 21,041 (``make pnr``).
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
-margin. Most of the area of dj_codetab, dj_llrin and dj_out is SRAM macros, so
-their core is sized to the macros with their halos and the edge channel
-instead. dj_codetab is filled to 50% (3.4 mm across) and dj_llrin to 40%
-(3.1 mm). dj_out is filled to 30%, because the macro placer found no
-arrangement for it at 50% and global routing failed with congestion at 40%.
-At 35% the die of dj_codetab was about 4 mm across and its clock tree 4.2 ns
-deep.
+margin. Most of the area of dj_codetab_ram, dj_llrin and dj_out is SRAM macros,
+so their core is sized to the macros with their halos and the edge channel
+instead. dj_codetab_ram is filled to 50% and dj_llrin to 40% (3.1 mm). The code
+table laid out as one unit, with its parameter registers, came to 3.4 mm across
+at 50%, and at 35% it was about 4 mm across with a clock tree 4.2 ns deep.
+dj_out is filled to 30%, because the macro placer found no arrangement for it
+at 50% and global routing failed with congestion at 40%. dj_codetab holds no
+macro and takes the default fill.
 
-=========== ====== ============== ===============
-Unit        Macros Macro area     Cell area
-=========== ====== ============== ===============
-dj_codetab  28     5.34 mm²       0.35 mm²
-dj_llrin    52     2.74 mm²       0.55 mm²
-dj_out      12     1.16 mm²       0.17 mm²
-=========== ====== ============== ===============
+=============== ====== ============== ===============
+Unit            Macros Macro area     Cell area
+=============== ====== ============== ===============
+dj_codetab_ram  28     5.34 mm²       below 0.35 mm²
+dj_llrin        52     2.74 mm²       0.55 mm²
+dj_out          12     1.16 mm²       0.17 mm²
+=============== ====== ============== ===============
+
+The cell area of dj_codetab_ram has not been measured on its own. The figure
+above is that of the whole code table, parameter registers included.
 
 The other units contain no macro at the sizes they are laid out at. The pins may sit on every track of all four edges, because the exchange
 units have more pins than every second track can take (6,347 on the 24-lane
@@ -849,7 +918,7 @@ there the clock pin is placed first, in the middle of the bottom edge, with no
 other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
 of a twentieth of the core side, and at least 60 µm, between the pins and the
 nearest macro for the pin nets to reach the logic. The macro placer does not keep the
-macros of dj_codetab inside that fence but sets them against the core edges,
+macros of dj_codetab_ram inside that fence but sets them against the core edges,
 where the pin nets can cross them only on Metal5 and global routing congested
 over them. Its 28 macros are therefore placed by the flow in three columns in
 the middle of the core. The pins of a macro lie along one long side, so two
@@ -872,10 +941,12 @@ arrangement for the 12 macros of the 16-lane dj_llrin either, so they are
 placed in the same two columns, RAMs 0 and 1 on the left and RAMs 2 and 3 on
 the right, with the side pins kept off the spans in front of the pairs.
 
-The clock tree of dj_codetab pairs macros within 300 µm. Its register tree
-comes out seven levels deep beside a shallower macro tree, with 1.7 ns of skew
-at the slow corner (2.371 to 4.094 ns). The level balancing option of the
-clock tree step is obsolete in the installed OpenROAD and changes nothing.
+The clock tree of dj_codetab_ram pairs macros within 300 µm. In the code table
+laid out as one unit, the tree of the parameter registers came out seven levels
+deep beside a shallower macro tree, with 1.7 ns of skew at the slow corner
+(2.371 to 4.094 ns). The level balancing option of the clock tree step is
+obsolete in the installed OpenROAD and changes nothing, so the registers were
+moved into dj_codetab, which gets a compact die and one balanced tree.
 
 Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
 dj_out. The pushes of dj_jobq enter one capture register per queue, which
@@ -992,21 +1063,26 @@ macros, define the power grid, drop the reset exceptions and write reports.
 The constraint file holds the figures below. A figure from the clock tree step
 (report ``4_clock_latency.rpt``) is kept until the unit is run again.
 
-=========== ======== ============= ============= ===============
-Unit        Build    Latency, slow Latency, fast Taken from
-=========== ======== ============= ============= ===============
-dj_part     4 lanes  1.263 ns      0.613 ns      routed tree
-dj_regs     shipped  0.605 ns      0.277 ns      routed tree
-dj_codetab  shipped  3.590 ns      2.562 ns      clock tree step
-dj_jobq     shipped  0.663 ns      0.300 ns      routed tree
-dj_stats    shipped  0.594 ns      0.284 ns      routed tree
-dj_llrin    16 lanes 2.132 ns      1.322 ns      clock tree step
-dj_enc      8 lanes  1.836 ns      1.045 ns      clock tree step
-dj_out      shipped  1.667 ns      0.811 ns      routed tree
-dj_synd     shipped  0.827 ns      0.380 ns      routed tree
-dj_sched    shipped  0.403 ns      0.182 ns      routed tree
-dj_mexch    8 lanes  1.044 ns      0.475 ns      routed tree
-=========== ======== ============= ============= ===============
+============== ======== ============= ============= ===============
+Unit           Build    Latency, slow Latency, fast Taken from
+============== ======== ============= ============= ===============
+dj_part        4 lanes  1.263 ns      0.613 ns      routed tree
+dj_regs        shipped  0.605 ns      0.277 ns      routed tree
+dj_codetab     shipped  0.605 ns      0.277 ns      estimate
+dj_codetab_ram shipped  2.340 ns      1.344 ns      estimate
+dj_jobq        shipped  0.663 ns      0.300 ns      routed tree
+dj_stats       shipped  0.594 ns      0.284 ns      routed tree
+dj_llrin       16 lanes 2.132 ns      1.322 ns      clock tree step
+dj_enc         8 lanes  1.836 ns      1.045 ns      clock tree step
+dj_out         shipped  1.667 ns      0.811 ns      routed tree
+dj_synd        shipped  0.827 ns      0.380 ns      routed tree
+dj_sched       shipped  0.403 ns      0.182 ns      routed tree
+dj_mexch       8 lanes  1.044 ns      0.475 ns      routed tree
+============== ======== ============= ============= ===============
+
+The figures of dj_codetab and dj_codetab_ram are estimates until each unit has
+a routed run of its own. dj_codetab takes the figure of dj_regs, and
+dj_codetab_ram the routed figure of the code table laid out as one unit.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
@@ -1019,7 +1095,7 @@ flop   1.5 ns   a flop, or a multiplexer between flops (up to  7.917 ns
 logic  3.0 ns   a few gates after flops (up to 2.2 ns)         6.417 ns
 late   4.5 ns   deeper logic after flops (dj_part ``flip_o``)  4.917 ns
 field  2.5 ns   a flop beside a macro field (dj_llrin          6.917 ns
-                ``llr_rd_data_o``, dj_codetab
+                ``llr_rd_data_o``, dj_codetab_ram
                 ``gen_rd_data_o`` and ``dense_rd_data_o``)
 ====== ======== ============================================== ==================
 
@@ -1041,8 +1117,9 @@ Deadlines (ns)           Path
 
 The answers of the code table, the statistics read address and enable, the
 statistics read data, the encoder error events and the encoder bank binding and
-release leave flops, so ``tab_req_ready_o``, ``tab_rsp_err_o`` and
-``enc_hold_o`` of dj_codetab, ``stats_addr_o`` and ``stats_rd_o`` of dj_regs,
+release leave flops, so ``tab_req_ready_o``, ``tab_rsp_err_o``,
+``enc_hold_o`` and the RAM write port (``ram_wr_valid_o`` and its fields) of
+dj_codetab, ``stats_addr_o`` and ``stats_rd_o`` of dj_regs,
 ``rd_data_o`` of dj_stats and ``stray_err_o``, ``code_err_o``, ``len_err_o``, ``acquire_o``,
 ``acquire_code_o``, ``acquire_bank_o``, ``release_o``, ``release_code_o`` and
 ``release_bank_o`` of dj_enc are in the flop class, and so are the bank
@@ -1053,7 +1130,7 @@ flops one cycle after the last output beat. The LLR read data of dj_llrin
 leaves a flop too, but that flop sits beside the macro field of a die sized to 52 macros, far from
 the pins, so it has a class of its own with a deadline of 2.5 ns. The receiving
 flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period. The
-generator and dense-row port registers of dj_codetab sit in the channels between
+generator and dense-row port registers of dj_codetab_ram sit in the channels between
 its macros, up to about 1.5 mm from the die edge, and are in the same class.
 After global routing of the 16-lane dj_enc, its generator row path took 4.8 ns
 from the port to the accumulator flops.

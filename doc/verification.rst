@@ -969,13 +969,13 @@ Their lint warnings are waived rule by rule, with reasons, in
 =========== ============ ==== ============================ ========================================
 Wrapper     Words x bits Mask Macros, rows x columns       Instances in the shipped build
 =========== ============ ==== ============================ ========================================
-dj_ram_1r1w 288 x 168    yes  1 x 6 of 512 x 32            ``u_codetab.u_shift_ram``
+dj_ram_1r1w 288 x 168    yes  1 x 6 of 512 x 32            ``u_codetab_ram.u_shift_ram``
 dj_ram_1r1w 213 x 80     no   1 x 3 of 256 x 32            ``u_enc.u_out.u_info_ram``
 dj_ram_1r1w 72 x 80      no   1 x 3 of 256 x 32            ``u_out.g_hd[0..3].u_hd_ram``
 dj_ram_1r1w 54 x 400     no   1 x 13 of 64 x 32            ``u_llrin.g_ram[0..3].u_ram``
 dj_ram_1r1w 36 x 480     no   1 x 15 of 64 x 32            ``g_part[0..3].u_part.u_cnu.u_sign_ram``
-dj_ram_1rw  1280 x 432   yes  2 x 7 of 1,024 x 64          ``u_codetab.u_gen_ram``
-dj_ram_1rw  128 x 480    yes  1 x 8 of 256 x 64            ``u_codetab.u_dense_ram``
+dj_ram_1rw  1280 x 432   yes  2 x 7 of 1,024 x 64          ``u_codetab_ram.u_gen_ram``
+dj_ram_1rw  128 x 480    yes  1 x 8 of 256 x 64            ``u_codetab_ram.u_dense_ram``
 =========== ============ ==== ============================ ========================================
 
 The instance list is kept in the testbench. The run script elaborates the
@@ -1114,8 +1114,8 @@ netlist, with the same model and scoreboard, built by Verilator with the define
 wrappers are simulated with their RTL models. The RAM wrappers are compiled with
 ``DJ_RAM_MACRO_SIM`` and ``FUNCTIONAL``, so the two RAMs of more than 4,096 bits
 in the gate build run on the kit's SRAM models from the installed PDK
-(``u_codetab.u_dense_ram``, 128 x 96 on two 256 x 64 macros, and
-``u_codetab.u_gen_ram``, 512 x 24 on one 512 x 64 macro), and the other eight
+(``u_codetab_ram.u_dense_ram``, 128 x 96 on two 256 x 64 macros, and
+``u_codetab_ram.u_gen_ram``, 512 x 24 on one 512 x 64 macro), and the other eight
 are flip-flop arrays. Check ``gate-sram-models`` fails when a model file is
 missing, and ``gate-build`` fails when the netlist holds a RAM of more than
 4,096 bits and the testbench model contains no macro. ``random`` sends 24
@@ -1325,37 +1325,37 @@ reaches zero, the popped value must equal the recorded one. A lost, duplicated
 or reordered entry therefore pops at the wrong place for some choice of push. In
 simulation the push is picked by ``$urandom``.
 
-============ ============ ========================================================== ============== ======
-Proof        Unit         Properties                                                 Kind           Time
-============ ============ ========================================================== ============== ======
-fifo3, fifo4 dj_fifo      two tracked entries pop in order and in place, count and   unbounded,     4 s
-                          flags equal the transfers, a tracked entry leaves within   k-induction
-                          ``DEPTH`` cycles with pop ready
-jobq         dj_jobq      a descriptor pops as the job its rules bind at the push    unbounded,     112 s
-                          (bank, limit, mode, reject), the tracked completion entry  pdr
-                          is the head at its place, bank acquire and reject at the
-                          push, full and count flags of both queues
-out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     134 s
-                          leaves only after its result, in the cycle after its last  pdr
-                          beat its hard-decision buffer is freed once, its bank is
-                          released once, its statistics entry is posted once with
-                          the status of the last beat, and a completion entry with
-                          that status is posted exactly when requested, a
-                          completion entry never enters a full queue (taken at once
-                          or through an input register), a freed buffer was
-                          admitted and has its result
-sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
-                          one result per admitted buffer, the LLR buffer is freed    k-induction
-                          with the frame's result and not before, an iteration of a  of 24 cycles
-                          slot ends within ``C + C' + 10`` cycles, when both slots
-                          are ready the slot that issued the last pass waits
-llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
-                          in opening order with their job and buffer                 k-induction
-tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     109 s,
-tabwait1     dj_codetab,  ``max(Z + 5, 17)`` cycles after its AW and W transfers,    k-induction    79 s
-             dj_enc       or ``max(Z + 14, 17)`` with codes of one information       of 16 cycles
-                          column, ``Z`` of the last codeword started by then
-============ ============ ========================================================== ============== ======
+============ =============== ========================================================== ============== ======
+Proof        Unit            Properties                                                 Kind           Time
+============ =============== ========================================================== ============== ======
+fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
+                             flags equal the transfers, a tracked entry leaves within   k-induction
+                             ``DEPTH`` cycles with pop ready
+jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
+                             (bank, limit, mode, reject), the tracked completion entry  pdr
+                             is the head at its place, bank acquire and reject at the
+                             push, full and count flags of both queues
+out          dj_out          every beat of the tracked job carries its tag, the job     unbounded,     134 s
+                             leaves only after its result, in the cycle after its last  pdr
+                             beat its hard-decision buffer is freed once, its bank is
+                             released once, its statistics entry is posted once with
+                             the status of the last beat, and a completion entry with
+                             that status is posted exactly when requested, a
+                             completion entry never enters a full queue (taken at once
+                             or through an input register), a freed buffer was
+                             admitted and has its result
+sched        dj_sched        an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
+                             one result per admitted buffer, the LLR buffer is freed    k-induction
+                             with the frame's result and not before, an iteration of a  of 24 cycles
+                             slot ends within ``C + C' + 10`` cycles, when both slots
+                             are ready the slot that issued the last pass waits
+llrin        dj_llrin        a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
+                             in opening order with their job and buffer                 k-induction
+tabwait,     dj_regs,        a TAB_DATA write has its response at most                  unbounded,     109 s,
+tabwait1     dj_codetab,     ``max(Z + 6, 18)`` cycles after its AW and W transfers,    k-induction    79 s
+             dj_codetab_ram, or ``max(Z + 16, 18)`` with codes of one information       of 16 cycles
+             dj_enc          column, ``Z`` of the last codeword started by then
+============ =============== ========================================================== ============== ======
 
 The times are those of one ``make formal`` run on an 8-core machine that was
 also running other jobs (load average about 17). The whole target took 4 minutes

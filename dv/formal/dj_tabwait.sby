@@ -1,12 +1,12 @@
-# The register file, the code table and the encoder, with two partitions of 16 lanes, codes of
-# up to 8 block columns and the fixed list of up to eight dense rows. With at most two parity
-# columns every code has two or more information columns, as every code of the shipped build
-# does, and the one_column tasks allow three parity columns and so codes of one information
+# The register file, the two code-table units and the encoder, with two partitions of 16 lanes,
+# codes of up to 8 block columns and the fixed list of up to eight dense rows. With at most two
+# parity columns every code has two or more information columns, as every code of the shipped
+# build does, and the one_column tasks allow three parity columns and so codes of one information
 # column, as builds of two partitions do. The generator and dense-row data, the commit check and
-# the list of differing dense rows are free values, so the proof holds for any table contents.
-# In the proof tasks dj_enc_out is replaced by its handshake rules. The proof is unbounded
-# (k-induction over 16 cycles). The window is shorter than the longest wait (21 cycles at
-# Z = 16, 30 with codes of one column), so the invariants in the property module carry it. The longest
+# the list of differing dense rows are free values, so the proof holds for any table contents. In
+# the proof tasks dj_enc_out is replaced by its handshake rules. The proof is unbounded
+# (k-induction over 16 cycles). The window is shorter than the longest wait (22 cycles at Z = 16,
+# 32 with codes of one column), so the invariants in the property module carry it. The longest
 # wait behind dense rows and behind the rows of a long code, and with codes of one column a wait
 # past the bound of longer codes, are reached by cover with dj_enc_out in place.
 
