@@ -1351,8 +1351,8 @@ sched        dj_sched        an admission takes a hard-decision buffer no frame 
                              are ready the slot that issued the last pass waits
 llrin        dj_llrin        a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
                              in opening order with their job and buffer                 k-induction
-tabwait,     dj_regs,        a TAB_DATA write has its response at most                  unbounded,     109 s,
-tabwait1     dj_codetab,     ``max(Z + 6, 18)`` cycles after its AW and W transfers,    k-induction    79 s
+tabwait,     dj_regs,        a TAB_DATA write has its response at most                  unbounded,     29 s,
+tabwait1     dj_codetab,     ``max(Z + 6, 18)`` cycles after its AW and W transfers,    k-induction    27 s
              dj_codetab_ram, or ``max(Z + 16, 18)`` with codes of one information       of 16 cycles
              dj_enc          column, ``Z`` of the last codeword started by then
 ============ =============== ========================================================== ============== ======
@@ -1364,8 +1364,9 @@ each. An earlier run at a load average of about 20 failed, because the dj_out
 proof was undecided at the 600 s limit. Run alone right after that, the same
 proof passed in 243 s. The dj_out time is that of the proof with the local
 reset stage of dj_out, run alone on an idle machine; at a load average of about
-23 the same proof took 674 s. The tabwait times are from a later ``make formal`` run
-at a load average of about 20, where the cover runs took 119 s and 71 s. The
+23 the same proof took 674 s. The tabwait times are from a run of the two
+proofs alone (``dv/formal/run.sh`` with proofs tabwait and tabwait1) at a load
+average of about 13, where the cover runs took 32 s and 27 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
@@ -1407,10 +1408,13 @@ runs over 24 cycles, more than the longest iteration bound of its configuration
 (18 cycles with passes of four columns), so a slot that waits for a result no
 run would deliver breaks the bound inside the window. Over 16 cycles the
 induction fails on the iteration bound. The tabwait induction runs over 16
-cycles, fewer than the longest wait (21 cycles at Z = 16), which the invariants
-on the encoder pipeline and on starts behind a waiting write carry. The tabwait
-proof also passes over 15 cycles and fails ``tabwait_bound`` over 14, and the
-tabwait1 proof passes over 14.
+cycles, fewer than the longest wait (22 cycles at Z = 16), which the invariants
+on the encoder pipeline and on starts behind a waiting write carry. Over 15
+cycles the tabwait induction fails ``tabwait_bound``, so 16 is the shortest
+window that carries it. The tabwait1 proof passes over 15 cycles and fails over
+14. With ``max(Z + 15, 18)`` for codes of one information column, the tabwait1
+induction fails over 16 cycles while its base case passes, so that figure is
+not proved.
 
 The properties depend on a queue depth or buffer count only through positions
 and indices, which the solver picks freely, and on the code shape only through
@@ -1487,10 +1491,10 @@ The wait of a table write is checked the same way, with a fault that keeps
     FORMAL_RTL=build/fault-rtl dv/formal/run.sh build/formal-fault tabwait
 
 The run prints ``CHECK formal-tabwait FAIL``. The induction step fails
-``tabwait_bound`` with a write still waiting 17 cycles after its transfers
-behind eight dense rows, and the 16-step base case passes, because such a wait
-is first complete at step 26 after reset. A bounded run of the same copy over 32
-steps (the proof task with ``mode bmc``) fails ``tabwait_bound`` at step 26.
+``tabwait_bound``, and the 16-step base case passes, because such a wait is
+first complete at step 27 after reset. A bounded run of the same copy over 32
+steps (the proof task with ``mode bmc``) fails ``tabwait_bound`` at step 27 with
+a write still waiting 18 cycles after its transfers behind a codeword of 5 rows.
 With ``g_valid_q`` in place of ``dense_read_q``, which holds ``enc_busy_i`` one
-cycle past the generator rows, the bounded run fails at step 22 with a write
-still waiting 17 cycles behind a codeword of 12 rows.
+cycle past the generator rows, the bounded run fails at step 23 with a write
+still waiting 18 cycles behind a codeword of 12 rows.
