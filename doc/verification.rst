@@ -1005,13 +1005,13 @@ Their lint warnings are waived rule by rule, with reasons, in
 =========== ============ ==== ============================ ========================================
 Wrapper     Words x bits Mask Macros, rows x columns       Instances in the shipped build
 =========== ============ ==== ============================ ========================================
-dj_ram_1r1w 288 x 168    yes  1 x 6 of 512 x 32            ``u_codetab.u_shift_ram``
+dj_ram_1r1w 288 x 168    yes  1 x 6 of 512 x 32            ``u_codetab_ram.u_shift_ram``
 dj_ram_1r1w 213 x 80     no   1 x 3 of 256 x 32            ``u_enc.u_out.u_info_ram``
 dj_ram_1r1w 72 x 80      no   1 x 3 of 256 x 32            ``u_out.g_hd[0..3].u_hd_ram``
 dj_ram_1r1w 54 x 400     no   1 x 13 of 64 x 32            ``u_llrin.g_ram[0..3].u_ram``
 dj_ram_1r1w 36 x 480     no   1 x 15 of 64 x 32            ``g_part[0..3].u_part.u_cnu.u_sign_ram``
-dj_ram_1rw  1280 x 432   yes  2 x 7 of 1,024 x 64          ``u_codetab.u_gen_ram``
-dj_ram_1rw  128 x 480    yes  1 x 8 of 256 x 64            ``u_codetab.u_dense_ram``
+dj_ram_1rw  1280 x 432   yes  2 x 7 of 1,024 x 64          ``u_codetab_ram.u_gen_ram``
+dj_ram_1rw  128 x 480    yes  1 x 8 of 256 x 64            ``u_codetab_ram.u_dense_ram``
 =========== ============ ==== ============================ ========================================
 
 The instance list is kept in the testbench. The run script elaborates the
@@ -1150,8 +1150,8 @@ netlist, with the same model and scoreboard, built by Verilator with the define
 wrappers are simulated with their RTL models. The RAM wrappers are compiled with
 ``DJ_RAM_MACRO_SIM`` and ``FUNCTIONAL``, so the two RAMs of more than 4,096 bits
 in the gate build run on the kit's SRAM models from the installed PDK
-(``u_codetab.u_dense_ram``, 128 x 96 on two 256 x 64 macros, and
-``u_codetab.u_gen_ram``, 512 x 24 on one 512 x 64 macro), and the other eight
+(``u_codetab_ram.u_dense_ram``, 128 x 96 on two 256 x 64 macros, and
+``u_codetab_ram.u_gen_ram``, 512 x 24 on one 512 x 64 macro), and the other eight
 are flip-flop arrays. Check ``gate-sram-models`` fails when a model file is
 missing, and ``gate-build`` fails when the netlist holds a RAM of more than
 4,096 bits and the testbench model contains no macro. ``random`` sends 24
@@ -1368,41 +1368,41 @@ reaches zero, the popped value must equal the recorded one. A lost, duplicated
 or reordered entry therefore pops at the wrong place for some choice of push. In
 simulation the push is picked by ``$urandom``.
 
-============ ============ ========================================================== ============== ======
-Proof        Unit         Properties                                                 Kind           Time
-============ ============ ========================================================== ============== ======
-fifo3, fifo4 dj_fifo      two tracked entries pop in order and in place, count and   unbounded,     4 s
-                          flags equal the transfers, a tracked entry leaves within   k-induction
-                          ``DEPTH`` cycles with pop ready
-jobq         dj_jobq      a descriptor pops as the job its rules bind at the push    unbounded,     112 s
-                          (bank, limit, mode, reject), the tracked completion entry  pdr
-                          is the head at its place, bank acquire and reject at the
-                          push, full and count flags of both queues
-out          dj_out       every beat of the tracked job carries its tag, the job     unbounded,     365 s
-                          leaves only after its result, in the cycle after its last  pdr
-                          beat its hard-decision buffer is freed once, its bank is
-                          released once, its statistics entry is posted once with
-                          the status of the last beat, and a completion entry with
-                          that status is posted exactly when requested, a
-                          completion entry never enters a full queue (taken at once
-                          or through an input register), a freed buffer was
-                          admitted and has its result, an admission is held in the
-                          capture register in the next cycle behind every earlier
-                          one and finds room in the list, and the admission ready
-                          is high exactly while the list and that register have
-                          room
-sched        dj_sched     an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
-                          one result per admitted buffer, the LLR buffer is freed    k-induction
-                          with the frame's result and not before, an iteration of a  of 24 cycles
-                          slot ends within ``C + C' + 10`` cycles, when both slots
-                          are ready the slot that issued the last pass waits
-llrin        dj_llrin     a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
-                          in opening order with their job and buffer                 k-induction
-tabwait,     dj_regs,     a TAB_DATA write has its response at most                  unbounded,     109 s,
-tabwait1     dj_codetab,  ``max(Z + 5, 17)`` cycles after its AW and W transfers,    k-induction    79 s
-             dj_enc       or ``max(Z + 14, 17)`` with codes of one information       of 16 cycles
-                          column, ``Z`` of the last codeword started by then
-============ ============ ========================================================== ============== ======
+============ =============== ========================================================== ============== ======
+Proof        Unit            Properties                                                 Kind           Time
+============ =============== ========================================================== ============== ======
+fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
+                             flags equal the transfers, a tracked entry leaves within   k-induction
+                             ``DEPTH`` cycles with pop ready
+jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
+                             (bank, limit, mode, reject), the tracked completion entry  pdr
+                             is the head at its place, bank acquire and reject at the
+                             push, full and count flags of both queues
+out          dj_out          every beat of the tracked job carries its tag, the job     unbounded,     365 s
+                             leaves only after its result, in the cycle after its last  pdr
+                             beat its hard-decision buffer is freed once, its bank is
+                             released once, its statistics entry is posted once with
+                             the status of the last beat, and a completion entry with
+                             that status is posted exactly when requested, a
+                             completion entry never enters a full queue (taken at once
+                             or through an input register), a freed buffer was
+                             admitted and has its result, an admission is held in the
+                             capture register in the next cycle behind every earlier
+                             one and finds room in the list, and the admission ready
+                             is high exactly while the list and that register have
+                             room
+sched        dj_sched        an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
+                             one result per admitted buffer, the LLR buffer is freed    k-induction
+                             with the frame's result and not before, an iteration of a  of 24 cycles
+                             slot ends within ``C + C' + 10`` cycles, when both slots
+                             are ready the slot that issued the last pass waits
+llrin        dj_llrin        a frame opens only into a free LLR buffer, records leave   unbounded,     12 s
+                             in opening order with their job and buffer                 k-induction
+tabwait,     dj_regs,        a TAB_DATA write has its response at most                  unbounded,     29 s,
+tabwait1     dj_codetab,     ``max(Z + 6, 18)`` cycles after its AW and W transfers,    k-induction    27 s
+             dj_codetab_ram, or ``max(Z + 16, 18)`` with codes of one information       of 16 cycles
+             dj_enc          column, ``Z`` of the last codeword started by then
+============ =============== ========================================================== ============== ======
 
 The times are those of one ``make formal`` run on an 8-core machine that was
 also running other jobs (load average about 17). The whole target took 4 minutes
@@ -1416,8 +1416,9 @@ whole target took 4 minutes 18 seconds, of which 252 s in the dj_out proof
 before the admission capture register, and every other run took at most 34 s.
 The dj_out time in the table is that of the proof with the admission capture
 register, run at a load average of about 12, where it took 360 s of process
-time. The tabwait times are from a later ``make formal`` run
-at a load average of about 20, where the cover runs took 119 s and 71 s. The
+time. The tabwait times are from a run of the two proofs alone
+(``dv/formal/run.sh`` with proofs tabwait and tabwait1) at a load average of
+about 13, where the cover runs took 32 s and 27 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
@@ -1461,10 +1462,13 @@ runs over 24 cycles, more than the longest iteration bound of its configuration
 (18 cycles with passes of four columns), so a slot that waits for a result no
 run would deliver breaks the bound inside the window. Over 16 cycles the
 induction fails on the iteration bound. The tabwait induction runs over 16
-cycles, fewer than the longest wait (21 cycles at Z = 16), which the invariants
-on the encoder pipeline and on starts behind a waiting write carry. The tabwait
-proof also passes over 15 cycles and fails ``tabwait_bound`` over 14, and the
-tabwait1 proof passes over 14.
+cycles, fewer than the longest wait (22 cycles at Z = 16), which the invariants
+on the encoder pipeline and on starts behind a waiting write carry. Over 15
+cycles the tabwait induction fails ``tabwait_bound``, so 16 is the shortest
+window that carries it. The tabwait1 proof passes over 15 cycles and fails over
+14. With ``max(Z + 15, 18)`` for codes of one information column, the tabwait1
+induction fails over 16 cycles while its base case passes, so that figure is
+not proved.
 
 The properties depend on a queue depth or buffer count only through positions
 and indices, which the solver picks freely, and on the code shape only through
@@ -1541,10 +1545,10 @@ The wait of a table write is checked the same way, with a fault that keeps
     FORMAL_RTL=build/fault-rtl dv/formal/run.sh build/formal-fault tabwait
 
 The run prints ``CHECK formal-tabwait FAIL``. The induction step fails
-``tabwait_bound`` with a write still waiting 17 cycles after its transfers
-behind eight dense rows, and the 16-step base case passes, because such a wait
-is first complete at step 26 after reset. A bounded run of the same copy over 32
-steps (the proof task with ``mode bmc``) fails ``tabwait_bound`` at step 26.
+``tabwait_bound``, and the 16-step base case passes, because such a wait is
+first complete at step 27 after reset. A bounded run of the same copy over 32
+steps (the proof task with ``mode bmc``) fails ``tabwait_bound`` at step 27 with
+a write still waiting 18 cycles after its transfers behind a codeword of 5 rows.
 With ``g_valid_q`` in place of ``dense_read_q``, which holds ``enc_busy_i`` one
-cycle past the generator rows, the bounded run fails at step 22 with a write
-still waiting 17 cycles behind a codeword of 12 rows.
+cycle past the generator rows, the bounded run fails at step 23 with a write
+still waiting 18 cycles behind a codeword of 12 rows.
