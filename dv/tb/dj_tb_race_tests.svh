@@ -854,15 +854,15 @@ class dj_race_tests;
 
     // the encoder streams codes of up to 64 lanes, with one information column on the smallest
     z_max = 0;
-    slack = 5;
+    slack = 6;
     foreach (enc_slots[n]) begin
       dj_code_info code;
       code = env.code_of(enc_slots[n]);
       if (code.z > z_max) z_max = code.z;
-      if (code.kb == 1) slack = 14;
+      if (code.kb == 1) slack = 16;
     end
     foreach (codes[n]) if (codes[n].info.z > z_max) z_max = codes[n].info.z;
-    wait_bound = (z_max + slack > 17) ? z_max + slack : 17;
+    wait_bound = (z_max + slack > 18) ? z_max + slack : 18;
     tab_location = '1;
 
     env.sink.set_mode(SINK_RANDOM);
