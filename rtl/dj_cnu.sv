@@ -39,17 +39,17 @@ module dj_cnu
     input logic [MAX_MB-1:0][LANES-1:0]            hd_i,
 
     // pass end (stage X)
-    input  logic                        x_valid_i,
-    input  logic                        x_slot_i,
-    input  logic [ MB_W-1:0]            x_mb_i,
-    input  logic                        x_full_i,
-    input  logic                        x_approx_i,
-    input  logic [MAG_W-1:0]            x_offset_i,
-    output logic [ ROWS-1:0]            x_sign_o,
-    output logic [ ROWS-1:0]            x_parity_o,
-    output logic [ ROWS-1:0][MAG_W-1:0] x_min1_o,
-    output logic [ ROWS-1:0][MAG_W-1:0] x_min2_o,
-    input  logic [ ROWS-1:0]            sign_total_i,
+    input  logic                         x_valid_i,
+    input  logic                         x_slot_i,
+    input  logic [  MB_W-1:0]            x_mb_i,
+    input  logic                         x_full_i,
+    input  logic [MAX_MB-1:0]            x_approx_i,
+    input  logic [MAX_MB-1:0][MAG_W-1:0] x_offset_i,
+    output logic [  ROWS-1:0]            x_sign_o,
+    output logic [  ROWS-1:0]            x_parity_o,
+    output logic [  ROWS-1:0][MAG_W-1:0] x_min1_o,
+    output logic [  ROWS-1:0][MAG_W-1:0] x_min2_o,
+    input  logic [  ROWS-1:0]            sign_total_i,
 
     // row minima over all partitions (full mode, two cycles after stage X)
     input logic                       merge_valid_i,
@@ -243,16 +243,20 @@ module dj_cnu
 
   // The min2 field is stale after an approximate pass, which takes min(min1 + d, M) instead.
   // The offset arrives clamped to M, so the sum needs clamping only when it carries out.
+  // min1 is held off the adder outside approximate passes, so that the adder does not switch
+  // with every accumulator update of an exact pass.
   logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] pass_min2;
+  logic [MAX_MB-1:0][LANES-1:0][MAG_W-1:0] offset_min1;
 
   for (genvar row = 0; row < MAX_MB; row++) begin : g_pass_min2
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       logic [  MAG_W:0] sum;
       logic [MAG_W-1:0] offered;
 
-      assign sum = {1'b0, acc_q[row][lane].min1} + {1'b0, x_offset_i};
+      assign offset_min1[row][lane] = acc_q[row][lane].min1 & {MAG_W{x_approx_i[row]}};
+      assign sum = {1'b0, offset_min1[row][lane]} + {1'b0, x_offset_i[row]};
       assign offered = sum[MAG_W-1:0] | {MAG_W{sum[MAG_W]}};
-      assign pass_min2[row][lane] = x_approx_i ? offered : acc_q[row][lane].min2;
+      assign pass_min2[row][lane] = x_approx_i[row] ? offered : acc_q[row][lane].min2;
     end
   end
 
@@ -384,7 +388,8 @@ module dj_cnu
     acc_ordered = 1'b1;
     for (int unsigned row = 0; row < MAX_MB; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (row_used_x[row] && acc_q[row][lane].min1 > acc_q[row][lane].min2) begin
+        if (row_used_x[row] && !x_approx_i[row]
+            && acc_q[row][lane].min1 > acc_q[row][lane].min2) begin
           acc_ordered = 1'b0;
         end
       end
@@ -412,7 +417,13 @@ module dj_cnu
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> beta_ok);
 
   accumulators_ordered_at_exchange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i && !x_approx_i |-> acc_ordered);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_i |-> acc_ordered);
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_offset_check
+    offset_adder_idle_in_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !x_approx_i[row] |-> offset_min1[row] == '0);
+  end
 
   min2_idle_in_approx :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_approx_i |-> min2_en == '0);

@@ -172,6 +172,28 @@ module dj_part
     end
   end
 
+  // The stage X flag and offset are loaded once per block row, and each copy drives the offset
+  // adders of its own row only. The keep attribute goes on the process of each copy, because
+  // synthesis merges equal flops whose cells lack it, whatever the attributes of the variable.
+  logic [MAX_MB-1:0]            x_approx_q;
+  logic [MAX_MB-1:0][MAG_W-1:0] x_offset_q;
+  logic                         x_load;
+
+  assign x_load = ctx_q[STAGE_C].valid && ctx_q[STAGE_C].last_col;
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_x_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        x_approx_q[row] <= 1'b0;
+        x_offset_q[row] <= '0;
+      end else if (x_load) begin
+        x_approx_q[row] <= ctx_q[STAGE_C].approx;
+        x_offset_q[row] <= ctx_q[STAGE_C].offset;
+      end
+    end
+  end
+
   // stages M1 and M2 of a full-mode pass end
   merge_ctx_t merge_q[MERGE_STAGES];
 
@@ -268,8 +290,8 @@ module dj_part
       .x_slot_i      (ctx_q[STAGE_X].slot),
       .x_mb_i        (ctx_q[STAGE_X].mb),
       .x_full_i      (ctx_q[STAGE_X].full),
-      .x_approx_i    (ctx_q[STAGE_X].approx),
-      .x_offset_i    (ctx_q[STAGE_X].offset),
+      .x_approx_i    (x_approx_q),
+      .x_offset_i    (x_offset_q),
       .x_sign_o      (sign_o),
       .x_parity_o    (parity_o),
       .x_min1_o      (min1_o),
@@ -435,6 +457,13 @@ module dj_part
 
   partition_zero_always_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i.valid && PART == 0 |-> en_i);
+
+  for (genvar row = 0; row < MAX_MB; row++) begin : g_x_copy_check
+    x_copy_matches_context :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     x_approx_q[row] == ctx_q[STAGE_X].approx
+                     && x_offset_q[row] == ctx_q[STAGE_X].offset);
+  end
 
   exchange_after_last_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_o |-> $past(
