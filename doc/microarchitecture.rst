@@ -447,7 +447,8 @@ dj_sched     copies ``approx`` into the slot at admission and takes ``d`` there
              like ``k`` (``d_full`` for a full-mode job, ``d_split`` otherwise),
              then sends both in ``dj_issue_t`` with every column of every pass
 dj_part      carries ``approx`` and the offset, limited to ``M``, through the
-             pipeline with every column
+             pipeline with every column, and holds a copy of both per block row
+             at stage X
 dj_cnu       leaves the min2 field alone in stage C and forms ``min2'`` in stage X
 dj_agen      unchanged
 dj_mexch     unchanged
@@ -508,6 +509,33 @@ the owner and the min1 of every other partition.
 The adder, its clamp and the select lie between the accumulator flops and the
 partition's ``min2_o`` port, which is in the logic class of the port budgets
 (see `Port budgets`_).
+
+The flag and the offset reach the adders from registers of their own, one pair
+per block row, which dj_part loads together with the stage X context. Each
+copy drives the ``LANES`` adders and selects of its own row. A single register
+would drive every row lane of the partition (6 block rows of 80 lanes in the
+shipped build), and at 4 lanes the worst setup path of the partition layout
+already ran from the stage X context through the adder to ``min2_o``. The row-state
+load of split mode and the offer to dj_mexch in full mode take ``min2'`` from
+the same adder, so the copies serve both. The flop processes of the copies
+carry a keep attribute, because synthesis merges equal flops otherwise.
+
+============== =================== ===========================================
+Register       Bits                Drives in its own block row
+============== =================== ===========================================
+``x_approx_q`` one per block row   the ``min2'`` select and the operand gate
+``x_offset_q`` ``W - 1`` per row   the adder's offset input
+============== =================== ===========================================
+
+The min1 operand of each adder is ANDed with the row's flag copy, so it is
+zero while the stage X context holds an exact pass, and the adder does not
+follow the accumulator updates of exact passes. The copy holds the last pass
+end of either slot, so after an approximate pass end the adder follows min1
+until the next exact pass end. Nothing that the activity counts changes, and
+the decoded results are the same.
+Assertion ``x_copy_matches_context`` checks that every copy equals the stage X
+context, and assertion ``offset_adder_idle_in_exact`` that the operand is zero
+while the row's flag copy is low.
 
 The accumulators keep the specification's rule for idx, so a magnitude replaces
 min1 only when it is strictly smaller. In an exact pass that rule cannot be

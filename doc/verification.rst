@@ -204,6 +204,13 @@ These are checked on every job of every test.
   the tree as a deliberate test bug, failed ``approx_interleave`` on p2 (seed 2)
   at this assertion. ``min2_idle_in_approx`` cannot see that fault, because the
   enable itself is unchanged.
+* Every block-row copy of the stage X flag and offset in dj_part equals the
+  stage X context (assertion ``x_copy_matches_context``), and the min1 operand
+  of every offset adder of dj_cnu is zero while its row's flag copy is low
+  (assertion ``offset_adder_idle_in_exact``). No automated check covers the
+  keep attribute of the copies. A synthesis of dj_part at 4 lanes through flop
+  mapping kept all 6 flag and 24 offset flops, and with the attribute on the
+  variables instead of the processes it kept one flag and one 4-bit offset.
 
 Hard-decision monitor
 ---------------------
