@@ -501,7 +501,7 @@ bind dj_cnu dj_tb_cover_cnu #(
 ) u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .x_valid_i (x_valid_i && !x_approx_i),
+    .x_valid_i (x_valid_i && x_approx_i == '0),
     .row_used_i(row_used_x),
     .acc_i     (acc_q)
 );
