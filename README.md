@@ -13,8 +13,8 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
                        |
                    dj_regs ------- dj_stats
                   /    |    \
-           dj_jobq  dj_codetab -------------- dj_enc <--> encoder streams
-              |     |  shifts, parameters     (dj_enc_in, dj_enc_core, dj_enc_out)
+           dj_jobq  dj_codetab -> dj_codetab_ram -- dj_enc <--> encoder streams
+              |     |  parameters    | shifts     (dj_enc_in, dj_enc_core, dj_enc_out)
   LLR ---> dj_llrin --> dj_sched --> dj_part x P --> dj_synd
   stream    LLR RAMs      |      (dj_agen, dj_shift, dj_vnu, dj_cnu)
                           |          dj_mexch (full mode minimum merge)
@@ -38,7 +38,7 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | Statistics counters | built, tested (tests `stats` and `stats_sat`) |
 | Clock-gate test enable (`test_en_i`) for a scan flow | built, held low in every test |
 | Approximate second minimum (release 1.1): a per-job choice of check node in descriptor bits 13:12, offsets and default in code-slot parameter index 4, min2 accumulators clock-gated off in approximate passes | built, tested against the model (tests `approx_*`, `activity_approx`, `spec_llr`, `spec_tab_bits`); layout of the changed partition and code table not yet rerun, see the known issues |
-| Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds (2 partitions, 64 lanes, 4-bit and 6-bit messages) | all lint and elaborate; in CI the datapath and corner tests run on the 2-partition build, and a subset of them on each other test build |
+| Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds p2, m4 and m6 (80 lanes, 2 partitions, 5-, 4- and 6-bit messages) and z64 (64 lanes, 4 partitions) | all lint and elaborate; in CI the datapath and corner tests run on p2, and a subset of them on each other test build |
 
 ## Layout
 
@@ -77,14 +77,14 @@ make lint-tb-build elab test coverage formal mutants-ci
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build, in parallel |
-| `make lint-tb-build` | lint, the five testbench builds and the coverage build in one job pool sized to the cores and the free memory |
+| `make lint-tb-build` | lint, the five testbench builds and the coverage build in one job pool of one job per core (fewer where memory is short of 2 GB per job), which the builds' compiles share |
 | `make elab` | Yosys (read_slang) on every build, failing on a latch outside the clock gate, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the rotate testbench, the RAM wrapper test, the model self-test, every top-level test on the shipped build except the soak and probe tests that run on the 2-partition build only, and the datapath, corner and encoder tests spread over the four test builds and three seeds |
 | `make mutants-ci` | the mutants of the units listed in `dv/mutants/ci_units.txt` (every unit of the table), from one schema build |
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
 | `make test-ram` | every RAM wrapper shape of the shipped build with the SRAM macro branch selected, on the kit's own SRAM models, against a reference memory; fails if the shipped build uses a shape the test lacks |
-| `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, at most four at once |
+| `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, one per core and at most four at once |
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
 | `make accuracy` | the floating-point against fixed-point sweep, exact and approximate check node (outside CI, about 20 minutes) |
@@ -214,9 +214,19 @@ and every other field at its shipped value: the partition (dj_part with its
 rotate networks, dj_vnu, dj_agen and dj_cnu) with 4 lanes, dj_enc as a whole
 and dj_mexch with 8, and dj_llrin with 16. dj_llrin needs 16 lanes for its LLR
 RAMs to map to SRAM macros (3 per RAM against 13 in the shipped build), which
-the macros of smaller builds do not. dj_regs, dj_jobq, dj_codetab, dj_stats,
-dj_sched, dj_out and dj_synd run at the shipped size. The wiring between units
-is timed only by `make synth`.
+the macros of smaller builds do not. dj_regs, dj_jobq, dj_codetab,
+dj_codetab_ram, dj_stats, dj_sched, dj_out and dj_synd run at the shipped size.
+The wiring between units is timed only by `make synth`.
+
+The code table is laid out as two units. dj_codetab holds the request port,
+the parameter banks, the commit check and the bank reference counts, in flops
+only, so it gets a compact die and one balanced clock tree. dj_codetab_ram holds
+the shift, generator and dense-row RAMs (28 macros) with their write and read
+registers beside the macros. As one unit, the code table spread its register
+tree across the macro field with about 1.7 ns of skew against the macro tree,
+and its two finished runs missed setup and hold at its ports. Every signal from
+dj_codetab to dj_codetab_ram leaves a flop, and nothing returns, so neither
+unit has a path from an input to an output toward the other.
 
 Every port budget counts from a virtual clock at the unit's own clock insertion
 delay. The constraint file takes that figure from the routed tree of the unit's
@@ -225,8 +235,9 @@ unit has none. The final report times the routed design a second time with the
 figure of its own routed tree, and that timing is the result. The timing
 against the constraint file's figure is kept in the report for information.
 The flow's hooks set options and place macros and pins, and none builds a net.
-The macros of dj_codetab, dj_llrin and dj_out are placed in fixed columns, and
-the clock pin of dj_sched, dj_synd, dj_jobq and dj_mexch is placed alone,
+The macros of dj_codetab_ram, dj_llrin and dj_out are placed in fixed columns,
+and the clock pin of dj_sched, dj_synd, dj_jobq, dj_mexch and dj_regs is placed
+alone,
 because the router left spacing violations between the clock net and the data
 pins beside it. dj_part and dj_mexch pass without the clock chains that were
 inserted ahead of their port flops in earlier attempts.
