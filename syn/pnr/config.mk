@@ -69,6 +69,13 @@ export PLACE_DENSITY = 0.60
 ifeq ($(PNR_UNIT),dj_codetab_ram)
 export PLACE_DENSITY = 0.62
 endif
+# The cells of dj_codetab_ram are its RAM registers and the ties of the macro inputs, all
+# drawn to macro pins across a die sized to 28 macros. With routability-driven placement the
+# overflow swung between 0.50 and 0.60 for over 5,000 iterations without converging, so this
+# unit is placed for wire length and timing only.
+ifeq ($(PNR_UNIT),dj_codetab_ram)
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
 # The exchange units carry more pins than every second track of the die edges can take
