@@ -23,7 +23,7 @@ set latencies {
   dj_jobq    {0.663 0.300}
   dj_stats   {0.593 0.281}
   dj_out     {1.709 0.808}
-  dj_synd    {0.827 0.380}
+  dj_synd    {0.848 0.387}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.263 0.613}
   dj_mexch:DJ_CFG_L8  {1.075 0.487}
