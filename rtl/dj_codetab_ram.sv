@@ -58,21 +58,21 @@ module dj_codetab_ram
   localparam int unsigned DENSE_ADDR_W = $clog2(DENSE_DEPTH);
 
   // index fields of the write port
-  logic [     4:0] shift_row;
-  logic [NB_W-1:0] shift_col;
-  logic [ Z_W-1:0] shift_value;
-  logic [     7:0] gen_lane;
-  logic [     3:0] gen_word;
-  logic [     6:0] dense_row;
-  logic [     2:0] dense_col;
-  logic [     1:0] dense_word;
-  logic            shift_take;
-  logic            gen_take;
-  logic            dense_take;
+  logic [        4:0] shift_row;
+  logic [   NB_W-1:0] shift_col;
+  logic [SHIFT_W-1:0] shift_value;
+  logic [        7:0] gen_lane;
+  logic [        3:0] gen_word;
+  logic [        6:0] dense_row;
+  logic [        2:0] dense_col;
+  logic [        1:0] dense_word;
+  logic               shift_take;
+  logic               gen_take;
+  logic               dense_take;
 
   assign shift_row = wr_index_i[11:7];
   assign shift_col = wr_index_i[6:0];
-  assign shift_value = wr_data_i[Z_W-1:0];
+  assign shift_value = wr_data_i[SHIFT_W-1:0];
   assign gen_lane = wr_index_i[11:4];
   assign gen_word = wr_index_i[3:0];
   assign dense_row = wr_index_i[11:5];
@@ -137,7 +137,7 @@ module dj_codetab_ram
   always_ff @(posedge clk_i) begin
     if (shift_take) begin
       shift_waddr_q <= shift_waddr;
-      shift_value_q <= shift_value[SHIFT_W-1:0];
+      shift_value_q <= shift_value;
       shift_field_q <= shift_field;
     end
   end
