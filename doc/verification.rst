@@ -634,7 +634,8 @@ ship  1    every test but the ones that run on p2 only: soak, spec_axi_map,
            enc_shared_slot and enc_stall_beats
 p2    2    the datapath tests, regs, clean, nfix_zero, enc_codes, enc_length,
            tab_written, tab_banks, tab_landing, approx_interleave, approx_offsets,
-           approx_ties, approx_reset, approx_random and the tests that run on p2 only
+           approx_ties, approx_reset, approx_random, race_admit, race_intake,
+           race_table and the tests that run on p2 only
 z64   3    regs, clean, random, full_mode, puncture, small_code, out_stall, enc_codes,
            enc_length, approx_interleave, approx_random and activity_approx
 m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full, enc_codes,
@@ -642,6 +643,14 @@ m4    3    regs, clean, tied, zero_llr, et_shift, z_codes, out_stall_full, enc_c
 m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued, enc_codes,
            approx_ties, approx_offsets and activity_approx
 ===== ==== ==========================================================================
+
+The tests that run in CI on p2 only were also run once on the shipped build
+with seed 1, on the testbench binary of a CI run of the present RTL, outside CI
+(``dv/tb/run.sh`` with build ship, the same runs ``make test-matrix`` makes for
+these tests with seed 1). All twelve passed: soak, spec_axi_map, spec_axi_hold,
+spec_stream_len, spec_stream_cq, spec_iter_edges, spec_stats_clear,
+enc_length_flag, enc_list_ends, enc_short_punct, enc_shared_slot and
+enc_stall_beats. Seeds 2 and 3 of these tests on the shipped build have not run.
 
 A test in the known-failing list of the testbench makefile runs and
 is reported with the verdict KNOWN-FAIL in place of FAIL, so it does not fail CI,
