@@ -18,7 +18,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # unit, and the flop unit that of dj_regs.
 set latencies {
   dj_regs    {0.586 0.261}
-  dj_codetab {0.605 0.277}
+  dj_codetab {0.762 0.362}
   dj_codetab_ram {2.340 1.344}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.593 0.281}

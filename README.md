@@ -282,6 +282,7 @@ the unit's row.
 | dj_stats | shipped | d5af58b | finished in 59 min: 5,981 cells, routed, no router violation, PASS | +0.6611 ns | +0.1304 ns | +0.3799 ns, +0.2883 ns | 0.593 ns, 0.281 ns |
 | dj_mexch | 8 lanes | d5af58b | finished in 75 min: 11,509 cells, routed, no router violation, PASS | +0.4570 ns | +0.1112 ns | +5.6111 ns, +0.3712 ns | 1.075 ns, 0.487 ns |
 | dj_synd | shipped | d5af58b | finished in 133 min: 6,274 cells, routed, no router violation, PASS | +0.0070 ns | +0.1590 ns | +4.6126 ns, +0.2422 ns | 0.848 ns, 0.387 ns |
+| dj_codetab (flops) | shipped | d2f7144 | finished in 103 min: 12,644 cells, routed, no router violation, PASS | +0.4575 ns | +0.1116 ns | +0.2524 ns, +0.1353 ns | 0.762 ns, 0.362 ns |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
 lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
