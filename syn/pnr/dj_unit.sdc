@@ -13,9 +13,8 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # clock pin at the slow and at the fast corner of the routed tree of the unit's previous
 # finished run (flow report 6_routed_latency.rpt), or the estimate of the clock tree step
 # where the unit has no such run. The final report times every run against its own routed
-# tree as well. dj_codetab and dj_codetab_ram have no run of their own yet, so both figures
-# are estimates: the macro unit takes the routed figure of the code table when it was one
-# unit, and the flop unit that of dj_regs.
+# tree as well. The figure of dj_codetab_ram is an estimate until its own run finishes: the
+# routed figure of the code table when it was one unit.
 set latencies {
   dj_regs    {0.586 0.261}
   dj_codetab {0.762 0.362}
