@@ -103,13 +103,14 @@ make lint-tb-build elab test coverage formal mutants-ci
 | cycles per 5,256-bit frame, 8 iterations, split mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
 | cycles per 5,256-bit frame, 8 iterations, full min-sum mode | at most 160 | 141.5 | `make test` (test `throughput_long`) |
 | the same four figures with the approximate check node | as above | 65.3, 65.3, 141.5 and 141.5 | `make test` (tests `throughput`, `throughput_full`, `throughput_long`) |
-| encoder cycles per 2,048-bit codeword | at most 72 | 64.1 | `make test` (test `enc_throughput`) |
-| encoder cycles per 5,256-bit codeword | at most 160 | 81.4 | `make test` (test `enc_throughput`) |
-| activity with early termination against 8 fixed iterations | at most 45% | 23.7% (model average 2.0 iterations at 7.5 dB) | `make test` (test `activity`) |
-| activity of an approximate job at 8 fixed iterations against an exact one | less by exactly D = 8·Nb·Mb·L·(W−1) | less by exactly D on every frame: 491,520 per 2,048-bit frame (5,862,280 exact, 5,370,760 approximate, split mode) and 1,105,920 per 5,256-bit frame, split and full mode | `make test` (test `activity_approx`) |
-| activity with early termination at 7.5 dB, both check nodes (a measurement, no target) | | 1,296,803 exact and 1,181,603 approximate per 2,048-bit frame, ratio 0.911, both at 1.88 mean iterations | `make test` (test `activity_approx`) |
+| encoder cycles per 2,048-bit codeword | at most 72 | 64.0 | `make test` (test `enc_throughput`) |
+| encoder cycles per 5,256-bit codeword | at most 160 | 81.6 | `make test` (test `enc_throughput`) |
+| activity with early termination against 8 fixed iterations | at most 45% | 23.9% (model average 2.0 iterations at 7.5 dB) | `make test` (test `activity`) |
+| activity of an approximate job at 8 fixed iterations against an exact one | less by exactly D = 8·Nb·Mb·L·(W−1) | less by exactly D on every frame: 491,520 per 2,048-bit frame (5,875,272 exact, 5,383,752 approximate, split mode) and 1,105,920 per 5,256-bit frame, split and full mode | `make test` (test `activity_approx`) |
+| activity with early termination at 7.5 dB, both check nodes (a measurement, no target) | | 1,309,795 exact and 1,194,595 approximate per 2,048-bit frame, ratio 0.912, both at 1.88 mean iterations | `make test` (test `activity_approx`) |
+| LLR intake of one frame with the stream always valid (a measurement against the decode time of one frame, 64 and 144 cycles) | | 31 cycles for the 32 beats of a 2,048-bit frame, 82 for the 83 beats of a 5,256-bit frame | `make test` (test `race_intake`) |
 | datapath enables while idle, decoder and encoder | none | none seen in any test | `make test` |
-| RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.4 % (after exclusions, each with its reason) | `make coverage` |
+| RTL lines and branches covered by the shipped build's CI tests | at least 90 % | 99.6 % (after exclusions, each with its reason) | `make coverage` |
 | cover points of the verification plan hit | every one | 68 of 68 | `make coverage` |
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
@@ -370,9 +371,10 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   stopped `make elab` allowed, because its runs outlived it. The check now
   locks its folder, its runs stop with make, and a report that does not hold
   exactly one set of counts fails the check. Whether this was the cause of
-  that run is not known. `make elab` passes twice in a row into the same
-  folders (cells: ship 272,133, p2 144,706, z64 221,241, m4 272,073, m6
-  272,173).
+  that run is not known. `make elab` passed twice in a row into the same
+  folders on an earlier tree. In the 2-core CI run of the present RTL it gave
+  ship 313,720 cells, p2 166,716, z64 255,084, m4 166,686 and m6 166,736 (m4
+  and m6 now at 2 partitions).
 - Verilator 5.052 reads `item.index` in the `with` clause of an array method
   as the item's position even when the element has a field named `index`, and
   its `min()` and `max()` compare signed values as unsigned. The testbench
@@ -401,16 +403,22 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   `r13` measures it: the partner slot waits 410 cycles per head frame at limit
   31, and the decoded stream loses no throughput, because in-order output holds
   those frames behind the head anyway.
-- The partition is laid out with the approximate second minimum at 4 lanes
-  only (PASS, layout table). Its worst setup path there runs from the stage X
-  context register through the offset adder to `min2_o` (+0.2086 ns). At the
-  shipped 80 lanes one offset register and one approximate flag per partition
-  drive the adders of all 480 row lanes, twenty times the load of the 4-lane
-  layout, and that path has not been timed with wires at that size. `make
-  synth` of the whole block meets 96 MHz with it, with wire-load estimates and
-  an ideal clock. Copies of the stage X offset and flag per block row, kept
-  apart in synthesis, would cut that fan-out.
-- The offset adder of each lane reads min1 in every pass, so it also switches
-  in exact passes, where its result is not used. The activity tests count
-  enables only, and no switching-activity power figure exists for either check
-  node.
+- At the shipped 80 lanes each stage X copy of the approximate flag and
+  offset drives the offset adders of one block row (80 lanes), but the full-mode
+  offer gate (`x_valid_i && x_full_i`) still comes from one stage X context
+  register per partition and gates `min1_o` and `min2_o` of all 480 row lanes.
+  No layout of the partition at that size exists, so neither path has been
+  timed with wires at 80 lanes.
+- The activity tests count enables only, and no switching-activity power
+  figure exists for either check node. The offset adder's min1 operand is held
+  at zero in exact passes, but no figure shows the power it saves.
+- `make synth` and `make gate` have not been run on the present RTL (the code
+  table split, the admission register of dj_out, the gearbox stage of dj_llrin
+  and the per-row copies in the partition), because the machine was given to
+  the layout runs. Their figures above are from the tree before these changes.
+- The dj_llrin proof does not cover the rule that a frame's record leaves only
+  after its last column is written. Only the simulation assertions of dj_llrin
+  check it.
+- The dj_out proof takes about 2.3 times as long with the admission capture
+  register: 306 s of its 600 s limit on two cores in the 2-core CI run, and
+  365 s at a load average of about 12.
