@@ -13,12 +13,11 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # clock pin at the slow and at the fast corner of the routed tree of the unit's previous
 # finished run (flow report 6_routed_latency.rpt), or the estimate of the clock tree step
 # where the unit has no such run. The final report times every run against its own routed
-# tree as well. The figure of dj_codetab_ram is an estimate until its own run finishes: the
-# routed figure of the code table when it was one unit.
+# tree as well.
 set latencies {
   dj_regs    {0.586 0.261}
   dj_codetab {0.762 0.362}
-  dj_codetab_ram {2.340 1.344}
+  dj_codetab_ram {2.127 1.199}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.593 0.281}
   dj_out     {1.709 0.808}

@@ -284,6 +284,8 @@ the unit's row.
 | dj_mexch | 8 lanes | d5af58b | finished in 75 min: 11,509 cells, routed, no router violation, PASS | +0.4570 ns | +0.1112 ns | +5.6111 ns, +0.3712 ns | 1.075 ns, 0.487 ns |
 | dj_synd | shipped | d5af58b | finished in 133 min: 6,274 cells, routed, no router violation, PASS | +0.0070 ns | +0.1590 ns | +4.6126 ns, +0.2422 ns | 0.848 ns, 0.387 ns |
 | dj_codetab (flops) | shipped | d2f7144 | finished in 103 min: 12,644 cells, routed, no router violation, PASS | +0.4575 ns | +0.1116 ns | +0.2524 ns, +0.1353 ns | 0.762 ns, 0.362 ns |
+| dj_codetab_ram | shipped | d2f7144, with routability-driven placement | stopped after 31 min in global placement, whose overflow swung between 0.50 and 0.60 for over 5,000 iterations, no result | | | | |
+| dj_codetab_ram | shipped | 2704e66 (placed for wire length and timing only) | finished in 84 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -0.9758 ns from `dense_rd_en_i` to a dense-row macro address | -0.1905 ns from the generator read register to `gen_rd_data_o[83]` | +1.4551 ns, +1.4603 ns | 2.127 ns, 1.199 ns |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
 lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
