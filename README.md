@@ -286,6 +286,10 @@ the unit's row.
 | dj_codetab (flops) | shipped | d2f7144 | finished in 103 min: 12,644 cells, routed, no router violation, PASS | +0.4575 ns | +0.1116 ns | +0.2524 ns, +0.1353 ns | 0.762 ns, 0.362 ns |
 | dj_codetab_ram | shipped | d2f7144, with routability-driven placement | stopped after 31 min in global placement, whose overflow swung between 0.50 and 0.60 for over 5,000 iterations, no result | | | | |
 | dj_codetab_ram | shipped | 2704e66 (placed for wire length and timing only) | finished in 84 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -0.9758 ns from `dense_rd_en_i` to a dense-row macro address | -0.1905 ns from the generator read register to `gen_rd_data_o[83]` | +1.4551 ns, +1.4603 ns | 2.127 ns, 1.199 ns |
+| dj_out | shipped | b622db8, admission capture register | finished in 146 min: 10,196 cells, 12 macros, routed, no router violation, FAIL | -0.7103 ns from `hd_col_i[19]` to a hard-decision macro address | -0.0408 ns from the output beat register to `m_out_o[145]` | +1.7312 ns, +0.3898 ns | 2.047 ns, 0.976 ns |
+| dj_enc | 8 lanes | d5af58b | stopped after 192 min in detailed routing (26,812 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.01 ns | | | | |
+| dj_llrin | 16 lanes | 662fbfc, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 112 min in detailed routing (15,704 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.18 ns, against -0.934 ns for the earlier RTL at the same step, with 8 transitions above the library limit | | | | |
+| dj_part | 4 lanes | 2704e66, stage X flag and offset copied per block row | stopped after 70 min in detailed routing (19,851 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup -0.07 ns | | | | |
 
 dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
 lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
@@ -339,23 +343,30 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 
 ## Known issues
 
-- `make pnr` does not pass (layout table above). dj_regs, dj_sched, dj_stats,
-  dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8 lanes) and dj_enc (8 lanes)
-  pass against their own routed figures. Three units miss after their
-  attempts, with their best figures: dj_out (three finished runs) missed hold
-  by 0.0083 ns at `m_out_o` with hold repaired to 0.2 ns, and setup by
-  0.1596 ns at its admission input with hold repaired to 0.4 ns; dj_codetab
-  missed setup by 0.5717 ns and hold by 0.1560 ns at its ports on the release
-  1.0 RTL, from 1.7 ns of clock skew between its register and macro trees, and
-  with the approximate second minimum its only finished run (without the
-  repair that follows global routing, where the router stopped in an earlier
-  run) misses setup by 2.4239 ns and hold by 0.2197 ns, while a third run with
-  that repair was stopped in detailed routing at about -1.04 ns of estimated
-  setup slack; dj_llrin (16 lanes) misses
-  setup by 1.857 ns in its gearbox and leaves 5 router violations. dj_jobq is
-  repaired to 0.1 ns of hold instead of the shared 0.2 ns, because repair to
-  0.2 ns stops the flow at its buffer limit on the hold loops of its queue
-  entries, and dj_out to 0.4 ns.
+- `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
+  dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq and the flop unit
+  dj_codetab pass against their own routed figures. dj_out, with the admission capture register, finished one run and misses
+  setup by 0.7103 ns from its hard-decision write input `hd_col_i` to a macro
+  address and hold by 0.0408 ns at `m_out_o`. Its routed clock reached the
+  macros 2.047 ns after the clock pin, against the 1.709 ns of its earlier run,
+  which the input budgets count from. The admission input is off the list of
+  failing paths. The RAM
+  unit dj_codetab_ram finished one run and misses setup by 0.9758 ns from its
+  `dense_rd_en_i` input to a dense-row macro address and hold by 0.1905 ns at
+  its generator read port, where its clock arrives 2.127 ns after the clock
+  pin. The dense-row read request leaves logic in dj_enc, so a request register
+  on the encoder side or at the RAM unit's edge is the next change. The runs of
+  dj_enc (8 lanes), dj_llrin (16 lanes, with the gearbox decided a cycle ahead)
+  and dj_part (4 lanes, with the per-row copies) were stopped in detailed
+  routing to leave the machine to CI, so these three units have no result on
+  the present RTL. After the repair that follows global routing, dj_llrin
+  estimated +0.18 ns of setup slack against -0.934 ns for the earlier RTL at the
+  same step, dj_enc +0.01 ns and dj_part -0.07 ns. dj_jobq is repaired to
+  0.1 ns of hold instead of the shared 0.2 ns, because repair to 0.2 ns stops
+  the flow at its buffer limit on the hold loops of its queue entries, and
+  dj_out to 0.4 ns. The dj_codetab_ram row was run before its shift value was
+  cut to the shift width, which leaves the shipped netlist as it was, because
+  the shift width and the circulant-size field are both 7 bits at 80 lanes.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
