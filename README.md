@@ -291,32 +291,27 @@ the unit's row.
 | dj_llrin | 16 lanes | 662fbfc, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 112 min in detailed routing (15,704 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.18 ns, against -0.934 ns for the earlier RTL at the same step, with 8 transitions above the library limit | | | | |
 | dj_part | 4 lanes | 2704e66, stage X flag and offset copied per block row | stopped after 70 min in detailed routing (19,851 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup -0.07 ns | | | | |
 
-dj_regs, dj_sched, dj_stats, dj_synd, dj_jobq, dj_part (4 lanes), dj_mexch (8
-lanes) and dj_enc (8 lanes) pass against their own routed figures. dj_enc takes
-`hold_i` from a flop in dj_codetab and no longer misses setup there.
+The rows from commit d5af58b on are runs of the present RTL of their unit. On
+it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
+dj_codetab pass, and dj_sched and dj_jobq pass from their runs with the
+approximate second minimum, whose RTL is unchanged. dj_regs needed its clock pin
+placed alone, like the exchange units, after its first run left one spacing
+violation beside it.
 
-dj_out has had three finished runs. The local reset stage removed its recovery
-miss. Repaired to 0.2 ns of hold, it missed hold by 0.0083 ns at `m_out_o`,
-because the clock tree as estimated after global routing reached its output
-beat register 0.45 ns later than the routed tree. Repaired to 0.4 ns, it meets
-hold but misses setup by 0.1596 ns, because four hold delay cells sit on the
-late admission input `adm_valid_i` (6.0 ns into the cycle) on its way to the
-order list. An input register on the admission port would remove that path
-from the hold repair.
-
-dj_codetab misses setup by 0.5717 ns at its generator read port and hold by
-0.1560 ns at its `code_o` port. Its register tree is seven levels deep beside a
-shallower macro tree, with 1.7 ns of skew after clock tree synthesis, so early
-port flops need hold delay and late ones lack setup. With the approximate
-second minimum (176 more flops) the global router stopped on a heap underflow
-in the repair that follows global routing. Without that repair the unit
-finished with setup missed by 2.4239 ns at an input port, and placed at
-density 0.62 with the repair it got past global routing with setup missed by
-1.04 ns at `code_o` (estimated wiring) and was stopped in detailed routing. dj_llrin at 16 lanes
-misses setup by 1.857 ns in its gearbox, where weak cells drive long nets
-around the macro pairs with transitions above 1 ns, and leaves 5 router
-violations. Each of these three units is listed in the known issues after its
-attempts.
+Three changes of this tree answer the earlier misses. The code table is split
+into the flop unit dj_codetab and the RAM unit dj_codetab_ram. dj_out captures
+its admission in an input register, so the late `adm_valid_i` no longer reaches
+the order list or carries hold delay cells. dj_llrin decides its gearbox moves
+a cycle ahead from registers and registers the column word again at each RAM.
+dj_codetab passes as a flop unit with a clock latency of 0.762 ns. dj_out no
+longer fails at its admission input, but its deeper routed tree (2.047 ns
+against 1.709 ns) leaves its hard-decision write input short of setup by
+0.7103 ns at a macro address and `m_out_o` short of hold by 0.0408 ns.
+dj_codetab_ram misses setup by 0.9758 ns from the encoder's dense-row read
+request, which leaves logic in dj_enc, to a macro address. The runs of dj_llrin,
+dj_enc and dj_part were stopped in detailed routing, so whether the gearbox
+stage clears the dj_llrin miss is known only from the estimate after global
+routing (+0.18 ns).
 
 ## Release 1.0
 
