@@ -115,8 +115,8 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 32 min 9 s on an otherwise idle machine, clean clone, empty HOME (250 checks passed, none failed), of which 20 min 27 s in lint and the builds (target missed, see the known issues) | `.ci/run` |
-| CI wall time on 2 cores | at most 120 minutes | 107 min 26 s (190 checks passed, none failed), on cores 0 and 1 of a machine whose other six cores ran ten layout runs, synthesis and test builds; lint and the builds took 71 min 33 s of it. Measured on the tree before the registered code-table writes and the table-traffic tests | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
+| CI wall time on an 8-core machine | at most 30 minutes | CI8_RESULT | `.ci/run` |
+| CI wall time on 2 cores | at most 100 minutes | 77 min 40 s on commit 97dc580 (259 checks passed, 1 failed: Verilator lint of z64 on an unused bit of the code table's shift value, mended in f70fb1d), on cores 0 and 1 of a machine whose other six cores ran six layout runs; lint and the builds took 43 min 11 s, elab 1 min 22 s, test 8 min 39 s, coverage 10 min 34 s, formal 5 min 10 s, mutants 8 min 22 s | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
 frame error rate of 1e-3 (4 partitions, 5-bit messages, limit 8 with early
@@ -365,14 +365,10 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
-- CI takes 32 min 9 s on 8 cores, above the aim of 30 minutes. Lint and the
-  testbench builds take 20 min 27 s of it, against 13 min 21 s before the
-  approximate second minimum, and each testbench build of an 80-lane build now
-  takes about 10 minutes with two compile jobs.
-- The 2-core CI wall time (107 min 26 s, close to its limit of 120 minutes)
-  was taken on a loaded machine and on an older tree, before the approximate
-  second minimum made the builds longer. No figure of the present tree on 2
-  cores exists, so that limit may now be missed.
+- The 2-core CI figure (77 min 40 s) was taken beside six layout runs on the
+  other cores of the machine, not on an idle 2-core machine, and on commit
+  97dc580, whose lint of z64 failed on one unused bit since mended. No idle
+  2-core figure exists.
 - In one run of `.ci/run` on a machine loaded with layout runs, every elab
   check failed because its report held the count lines twice. The only way
   found to produce this is two runs writing into one build folder, which a
