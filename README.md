@@ -37,7 +37,7 @@ slots. A systematic shift-and-accumulate encoder shares the code table.
 | Systematic encoder (dj_enc), 128-bit streams with start-of-codeword marking, bank binding, held-off table writes | built, tested against the model and against H·c = 0 |
 | Statistics counters | built, tested (tests `stats` and `stats_sat`) |
 | Clock-gate test enable (`test_en_i`) for a scan flow | built, held low in every test |
-| Approximate second minimum (release 1.1): a per-job choice of check node in descriptor bits 13:12, offsets and default in code-slot parameter index 4, min2 accumulators clock-gated off in approximate passes | built, tested against the model (tests `approx_*`, `activity_approx`, `spec_llr`, `spec_tab_bits`); layout of the changed partition and code table not yet rerun, see the known issues |
+| Approximate second minimum (release 1.1): a per-job choice of check node in descriptor bits 13:12, offsets and default in code-slot parameter index 4, min2 accumulators clock-gated off in approximate passes | built, tested against the model (tests `approx_*`, `activity_approx`, `spec_llr`, `spec_tab_bits`); no finished layout of the partition on the present RTL, and release 1.1 is not tagged, see the known issues |
 | Builds: shipped (80 lanes, 4 partitions, 5 bits) and test builds p2, m4 and m6 (80 lanes, 2 partitions, 5-, 4- and 6-bit messages) and z64 (64 lanes, 4 partitions) | all lint and elaborate; in CI the datapath and corner tests run on p2, and a subset of them on each other test build |
 
 ## Layout
@@ -337,6 +337,11 @@ of the partition, dj_enc, dj_mexch and dj_llrin exists. The known issues below
 hold no data corruption, no hang and no missing feature of release 1.0.
 
 ## Known issues
+
+- Release 1.1 (the approximate second minimum) is built and tested but not
+  tagged, because its layout check is not met (dj_out and dj_codetab_ram fail,
+  dj_enc, dj_llrin and dj_part have no finished run on the present RTL) and
+  `make synth` and `make gate` have not run on the present RTL.
 
 - `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
   dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq and the flop unit
