@@ -342,7 +342,6 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   tagged, because its layout check is not met (dj_out and dj_codetab_ram fail,
   dj_enc, dj_llrin and dj_part have no finished run on the present RTL) and
   `make synth` and `make gate` have not run on the present RTL.
-
 - `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
   dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq and the flop unit
   dj_codetab pass against their own routed figures. dj_out, with the admission capture register, finished one run and misses
