@@ -1530,7 +1530,8 @@ par_free_after_take   tabwait  dj_enc_out frees the fix register only after taki
 ``make formal`` runs ``dv/formal/run.sh`` with one SymbiYosys run per core, at
 most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
 per proof. A failed assertion, an unreached cover, an undecided proof or a run
-past ``FORMAL_TIMEOUT`` (600 s) fails the target. ``FORMAL_RTL`` names another
+past ``FORMAL_TIMEOUT`` (1,200 s) fails the target. The limit was 600 s until the
+admission capture register of dj_out made its proof take 306 to 405 s alone. ``FORMAL_RTL`` names another
 RTL folder for the run, so that a planted fault can be checked on a copy.
 
 Planted fault

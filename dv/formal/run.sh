@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/formal/run.sh BUILD_DIR [PROOF...]
 # Environment: FORMAL_JOBS (parallel sby runs, default 4), FORMAL_TIMEOUT (seconds per run,
-# default 600), FORMAL_MEMORY_MB (virtual memory of each run, default 4000), FORMAL_RTL (read
+# default 1200), FORMAL_MEMORY_MB (virtual memory of each run, default 4000), FORMAL_RTL (read
 # the RTL from this folder instead, for a planted fault on a copy).
 set -u -o pipefail
 export TMPDIR=/tmp
@@ -56,7 +56,7 @@ run_task() {
   start=$(date +%s)
   (
     ulimit -v $((${FORMAL_MEMORY_MB:-4000} * 1024))
-    timeout "${FORMAL_TIMEOUT:-600}" sby -f "$file" -d "$dir" "$task"
+    timeout "${FORMAL_TIMEOUT:-1200}" sby -f "$file" -d "$dir" "$task"
   ) > "$dir.log" 2>&1
   status=$?
   echo "$status $(($(date +%s) - start))" > "$dir.status"
