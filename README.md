@@ -428,5 +428,6 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   after its last column is written. Only the simulation assertions of dj_llrin
   check it.
 - The dj_out proof takes about 2.3 times as long with the admission capture
-  register: 306 s of its 600 s limit on two cores in the 2-core CI run, and
-  365 s at a load average of about 12.
+  register: 306 s on two cores in the 2-core CI run, 405 s alone on an idle
+  8-core machine and 365 s at a load average of about 12. The time limit of a
+  proof run was raised from 600 s to 1,200 s for it.
