@@ -161,16 +161,48 @@ module dj_out
     end
   end
 
+  // hard-decision write stage
+  // The writes of dj_part would reach the macro pins of all twelve macros straight from the
+  // ports, where hold padding for the macros then eats the setup budget. Each partition's write
+  // is registered here and lands one cycle later. A buffer is read no earlier than two cycles
+  // after its done flag, so the last write has landed by then.
+  logic [PARTS-1:0]                wr_en_q;
+  logic [PARTS-1:0][HD_ADDR_W-1:0] wr_addr_q;
+  logic [PARTS-1:0][    LANES-1:0] wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q <= '0;
+    end else begin
+      wr_en_q <= hd_we_i;
+    end
+  end
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_wr
+    logic wr_clk;
+
+    dj_clkgate #(
+        .BITS(HD_ADDR_W + LANES)
+    ) u_wr_gate (
+        .clk_i    (clk_i),
+        .en_i     (hd_we_i[part]),
+        .test_en_i(test_en_i),
+        .clk_o    (wr_clk)
+    );
+
+    always_ff @(posedge wr_clk) begin
+      wr_addr_q[part] <= HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
+          + HD_ADDR_W'(hd_col_i[part]);
+      wr_data_q[part] <= hd_data_i[part];
+    end
+  end
+
   // hard-decision buffers
-  logic [    PARTS-1:0]                rd_en;
-  logic [HD_ADDR_W-1:0]                rd_addr;
-  logic [    PARTS-1:0][    LANES-1:0] rd_data;
-  logic [    PARTS-1:0][HD_ADDR_W-1:0] wr_addr;
+  logic [PARTS-1:0]            rd_en;
+  logic [HD_ADDR_W-1:0]        rd_addr;
+  logic [PARTS-1:0][LANES-1:0] rd_data;
 
   for (genvar part = 0; part < PARTS; part++) begin : g_hd
-    assign wr_addr[part] = HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
-        + HD_ADDR_W'(hd_col_i[part]);
-
     dj_ram_1r1w #(
         .DEPTH     (HD_DEPTH),
         .WIDTH     (LANES),
@@ -181,9 +213,9 @@ module dj_out
         .re_i   (rd_en[part]),
         .raddr_i(rd_addr),
         .rdata_o(rd_data[part]),
-        .we_i   (hd_we_i[part]),
-        .waddr_i(wr_addr[part]),
-        .wdata_i(hd_data_i[part]),
+        .we_i   (wr_en_q[part]),
+        .waddr_i(wr_addr_q[part]),
+        .wdata_i(wr_data_q[part]),
         .wmask_i('1)
     );
   end
@@ -584,6 +616,15 @@ module dj_out
   write_before_result :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       hd_we_i != '0 |-> (hd_we_i & ~write_open()) == '0);
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_wr_check
+    // verilog_format: off
+    read_after_last_write :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        rd_en[part] && wr_en_q[part]
+        |-> wr_addr_q[part] < base_q || 32'(wr_addr_q[part]) >= 32'(base_q) + SLOTS);
+    // verilog_format: on
+  end
 
   read_only_done :
   assert property (@(posedge clk_i) disable iff (!rst_n)
