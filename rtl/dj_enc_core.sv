@@ -387,27 +387,46 @@ module dj_enc_core
   logic                                    dense_table_q;
   logic                                    dense_valid_q;
   logic                                    taken_q;
-  logic         [ROW_SEL_W-1:0]            next_row;
+  logic         [ NFIX_MAX-1:0]            fix_pending_next;
+  logic         [ROW_SEL_W-1:0]            read_row_next;
+  logic                                    read_q;
+  logic         [ROW_SEL_W-1:0]            read_row_q;
   logic                                    fix_clk;
   logic                                    fix_word_clk;
 
-  always_comb begin
-    next_row = '0;
+  // The read request drives macro addresses in dj_codetab_ram, so it leaves flops. The row
+  // is picked from the next pending set one cycle ahead.
+  function automatic logic [ROW_SEL_W-1:0] first_pending(input logic [NFIX_MAX-1:0] pending);
+    logic [ROW_SEL_W-1:0] row;
+    row = '0;
     for (int f = NFIX_MAX - 1; f >= 0; f--) begin
-      if (pending_q[f]) begin
-        next_row = ROW_SEL_W'(f);
+      if (pending[f]) begin
+        row = ROW_SEL_W'(f);
       end
     end
+    return row;
+  endfunction
+
+  always_comb begin
+    fix_pending_next = pending_q;
+    if (acc_move) begin
+      fix_pending_next = differ;
+    end else if (read_q) begin
+      fix_pending_next[read_row_q] = 1'b0;
+    end
+    read_row_next = first_pending(fix_pending_next);
   end
 
-  assign dense_rd_en_o   = (pending_q != '0);
+  assign dense_rd_en_o   = read_q;
   assign dense_rd_code_o = fix_word_q.code;
   assign dense_rd_bank_o = fix_word_q.bank;
-  assign dense_rd_row_o  = 3'(next_row);
+  assign dense_rd_row_o  = 3'(read_row_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q     <= '0;
+      read_q        <= 1'b0;
+      read_row_q    <= '0;
       dense_read_q  <= 1'b0;
       dense_table_q <= 1'b0;
       dense_valid_q <= 1'b0;
@@ -418,11 +437,9 @@ module dj_enc_core
       dense_table_q <= dense_read_q;
       dense_valid_q <= dense_table_q;
       fix_busy_q    <= fix_busy_next;
-      if (acc_move) begin
-        pending_q <= differ;
-      end else if (dense_rd_en_o) begin
-        pending_q[next_row] <= 1'b0;
-      end
+      pending_q     <= fix_pending_next;
+      read_q        <= (fix_pending_next != '0);
+      read_row_q    <= read_row_next;
       if (par_ready_i) begin
         taken_q <= 1'b1;
       end
@@ -533,6 +550,10 @@ module dj_enc_core
 
   no_start_during_host_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !start);
+
+  read_request_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_q == (pending_q != '0) && (!read_q || read_row_q == first_pending(pending_q)));
 
   reads_covered_by_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_rd_en_o || dense_rd_en_o |-> busy_o);
