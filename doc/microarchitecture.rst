@@ -350,6 +350,15 @@ reaches the head one cycle later than before, long before its result, and a
 reject job starts on the stream one cycle later when the list is empty. The
 decoded stream loses no cycle per frame.
 
+The hard-decision writes of the partitions are registered at the edge of dj_out
+as well (enable, address and the 80-bit word of each partition) and reach the
+macros one cycle later. Taken straight from the ports, the write address had to
+cross the macro field and carried hold delay cells for the macros' address
+hold, which pushed it past setup. A buffer is read no earlier than two cycles
+after the result that sets its done flag, and the last write of a job comes no
+later than that result, so the read follows every write. An assertion checks
+that a read never meets a write of the same buffer still in the register.
+
 =========== ==========================================================================
 Cycle       Admission
 =========== ==========================================================================
@@ -1102,12 +1111,14 @@ within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
 Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow at its
 buffer limit after 2,126 hold buffers. The path from a capture register into
 an entry has about 0.2 ns of hold slack. The
-write data of the dj_out macros comes straight from ``hd_data_i``, and the
-macros need 0.40 ns of hold at the fast corner. While inputs were counted from
-an ideal clock, that data arrived about 1.2 ns before the macro clock pins, so
-repair ran into its buffer limit. Counted from the unit's insertion delay the
-macro clock pins lie within the unit's skew of the figure, and hold repair
-after clock tree synthesis finishes without reaching the limit. dj_out is
+macros need 0.34 to 0.64 ns of hold on their address and data pins at the fast
+corner. Where a port led straight to a macro pin, hold repair padded the path
+with delay cells of about 0.6 ns each at the slow corner (nine on ``hd_col_i``
+of dj_out, five on ``dense_rd_en_i`` of dj_codetab_ram), and the padded path
+then missed setup. The hard-decision writes therefore enter a register at the
+edge of dj_out, and the dense-row read request leaves flops in dj_enc_core,
+whose row is picked one cycle ahead from the next pending set, so it arrives
+early in the flop class. dj_out is
 repaired to 0.4 ns of hold, because the clock tree as estimated after global
 routing reached its output beat register 0.45 ns later than the routed tree
 did, and the ``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short.
@@ -1267,7 +1278,8 @@ release leave flops, so ``tab_req_ready_o``, ``tab_rsp_err_o``,
 dj_codetab, ``stats_addr_o`` and ``stats_rd_o`` of dj_regs,
 ``rd_data_o`` of dj_stats and ``stray_err_o``, ``code_err_o``, ``len_err_o``, ``acquire_o``,
 ``acquire_code_o``, ``acquire_bank_o``, ``release_o``, ``release_code_o`` and
-``release_bank_o`` of dj_enc are in the flop class, and so are the bank
+``release_bank_o`` of dj_enc are in the flop class, with its
+generator and dense-row read requests, and so are the bank
 binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
 at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 ``cq_entry_o``, ``stat_valid_o``, ``stat_o`` and the bank release), which leave

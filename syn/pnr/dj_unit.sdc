@@ -156,10 +156,9 @@ set nets [subst {
   $flop  {dj_enc gen_rd_en_o dj_enc gen_rd_code_o dj_enc gen_rd_bank_o dj_enc gen_rd_row_o}
          {dj_codetab_ram gen_rd_en_i dj_codetab_ram gen_rd_code_i dj_codetab_ram gen_rd_bank_i
           dj_codetab_ram gen_rd_row_i}
-  $flop  {dj_enc dense_rd_code_o dj_enc dense_rd_bank_o}
-         {dj_codetab_ram dense_rd_code_i dj_codetab_ram dense_rd_bank_i}
-  $logic {dj_enc dense_rd_en_o dj_enc dense_rd_row_o}
-         {dj_codetab_ram dense_rd_en_i dj_codetab_ram dense_rd_row_i}
+  $flop  {dj_enc dense_rd_en_o dj_enc dense_rd_code_o dj_enc dense_rd_bank_o dj_enc dense_rd_row_o}
+         {dj_codetab_ram dense_rd_en_i dj_codetab_ram dense_rd_code_i dj_codetab_ram dense_rd_bank_i
+          dj_codetab_ram dense_rd_row_i}
   $flop  {dj_enc stray_err_o dj_enc code_err_o dj_enc len_err_o}  {dj_regs err_event_i}
 }]
 
