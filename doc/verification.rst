@@ -797,8 +797,8 @@ The test set is checked against deliberate one-line faults in the RTL, kept in
 half in control units and half in datapath units, from the candidate lines that
 ``dv/mutants/candidates.py`` lists, and each line takes the first operator of a
 fixed list that applies to it. The control units are dj_regs, dj_jobq, dj_codetab,
-dj_stats, dj_sched, dj_out, dj_fifo and dj_enc_in, and every other unit counts as
-datapath. The table is committed before any run. A later draw only adds rows,
+dj_codetab_ram, dj_stats, dj_sched, dj_out, dj_fifo and dj_enc_in, and every other
+unit counts as datapath. The table is committed before any run. A later draw only adds rows,
 and a row leaves the table only when its line is gone or the fault does not
 build. A test column may be changed to a test that is meant to catch the fault.
 

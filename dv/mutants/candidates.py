@@ -7,7 +7,17 @@ The operator is the first one of OPERATORS that applies to the line.
 import re
 import sys
 
-CONTROL_UNITS = {"dj_regs", "dj_jobq", "dj_codetab", "dj_stats", "dj_sched", "dj_out", "dj_fifo", "dj_enc_in"}
+CONTROL_UNITS = {
+    "dj_regs",
+    "dj_jobq",
+    "dj_codetab",
+    "dj_codetab_ram",
+    "dj_stats",
+    "dj_sched",
+    "dj_out",
+    "dj_fifo",
+    "dj_enc_in",
+}
 
 # fixed operator list, tried in this order
 OPERATORS = [
