@@ -1208,26 +1208,28 @@ macros, define the power grid, drop the reset exceptions and write reports.
 The constraint file holds the figures below. A figure from the clock tree step
 (report ``4_clock_latency.rpt``) is kept until the unit is run again.
 
-============== ======== ============= ============= ===============
+============== ======== ============= ============= ===========================
 Unit           Build    Latency, slow Latency, fast Taken from
-============== ======== ============= ============= ===============
-dj_part        4 lanes  1.263 ns      0.613 ns      routed tree
-dj_regs        shipped  0.605 ns      0.277 ns      routed tree
-dj_codetab     shipped  0.605 ns      0.277 ns      estimate
-dj_codetab_ram shipped  2.340 ns      1.344 ns      estimate
-dj_jobq        shipped  0.663 ns      0.300 ns      routed tree
-dj_stats       shipped  0.594 ns      0.284 ns      routed tree
-dj_llrin       16 lanes 2.132 ns      1.322 ns      clock tree step
-dj_enc         8 lanes  1.836 ns      1.045 ns      clock tree step
-dj_out         shipped  1.667 ns      0.811 ns      routed tree
-dj_synd        shipped  0.827 ns      0.380 ns      routed tree
-dj_sched       shipped  0.403 ns      0.182 ns      routed tree
-dj_mexch       8 lanes  1.044 ns      0.475 ns      routed tree
-============== ======== ============= ============= ===============
+============== ======== ============= ============= ===========================
+dj_regs        shipped  0.586 ns      0.261 ns      routed tree, run of 06ef828
+dj_codetab     shipped  0.762 ns      0.362 ns      routed tree, run of d2f7144
+dj_codetab_ram shipped  2.127 ns      1.199 ns      routed tree, run of 2704e66
+dj_jobq        shipped  0.663 ns      0.300 ns      routed tree, run of 962ddac
+dj_stats       shipped  0.593 ns      0.281 ns      routed tree, run of d5af58b
+dj_out         shipped  2.047 ns      0.976 ns      routed tree, run of b622db8
+dj_synd        shipped  0.848 ns      0.387 ns      routed tree, run of d5af58b
+dj_sched       shipped  0.403 ns      0.182 ns      routed tree, run of 82a7e95
+dj_part        4 lanes  1.263 ns      0.613 ns      routed tree, run of 82a7e95
+dj_mexch       8 lanes  1.075 ns      0.487 ns      routed tree, run of d5af58b
+dj_enc         8 lanes  1.539 ns      0.691 ns      routed tree, run of 05919cd
+dj_llrin       16 lanes 2.441 ns      1.318 ns      routed tree, run of f6aeb4d
+============== ======== ============= ============= ===========================
 
-The figures of dj_codetab and dj_codetab_ram are estimates until each unit has
-a routed run of its own. dj_codetab takes the figure of dj_regs, and
-dj_codetab_ram the routed figure of the code table laid out as one unit.
+Every figure is the routed tree of a finished run, named by the commit that
+run read. For dj_jobq, dj_sched and the 4-lane dj_part this is not the unit's
+last finished run. Their later runs with the approximate second minimum routed
+to 0.656 ns and 0.297 ns, 0.408 ns and 0.187 ns, and 1.153 ns and 0.549 ns.
+Those figures have not been copied into the constraint file.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
