@@ -15,12 +15,13 @@ shift
 cd "$(dirname "$0")" || exit 1
 here=$(pwd)
 
-# proof name, sby file, proof task, cover task
+# proof name, sby file, proof task, cover task, in start order
+# the dj_out proof is the longest, so it starts first to keep it from ending the run late
 table=(
+  "out dj_out.sby proof cover"
   "fifo3 dj_fifo.sby prove3 cover3"
   "fifo4 dj_fifo.sby prove4 cover4"
   "jobq dj_jobq.sby proof cover"
-  "out dj_out.sby proof cover"
   "sched dj_sched.sby proof cover"
   "llrin dj_llrin.sby proof cover"
   "tabwait dj_tabwait.sby proof cover"

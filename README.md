@@ -84,7 +84,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make test-matrix` | every top-level test on every build with seeds 1 to 3 (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the shipped build over its CI tests, against 90 % of lines and branches and every cover point |
 | `make test-ram` | every RAM wrapper shape of the shipped build with the SRAM macro branch selected, on the kit's own SRAM models, against a reference memory; fails if the shipped build uses a shape the test lacks |
-| `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, one per core and at most four at once |
+| `make formal` | eight SymbiYosys proofs of the queues, the order list, the buffer pools, slot alternation and the code-table write wait, one per core and at most four at once, the dj_out proof first |
 | `make sim-speed` | simulated cycles per second of test `random`, seed 1, on the shipped build |
 | `make mutants` | all mutants |
 | `make accuracy` | the floating-point against fixed-point sweep, exact and approximate check node (outside CI, about 20 minutes) |
@@ -373,8 +373,11 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   the builds fell from 20 min 27 s to 12 min 53 s with the 4-bit and 6-bit
   builds at 2 partitions and the compiles sharing one job pool, but the formal
   stage rose to 6 min 46 s, most of it the dj_out proof with the admission
-  capture register (405 s). Starting that proof first, or a shorter proof of
-  the order list, would bring the run inside the aim.
+  capture register (405 s). That proof now starts first, which gains only the
+  1 to 2 s of the FIFO proofs that ran ahead of it at four runs at once. The
+  formal stage therefore still lasts as long as the dj_out proof, and the run
+  needs a shorter proof of the order list, or time saved in another stage, to
+  come inside the aim.
 - The 2-core CI figure (77 min 40 s) was taken beside six layout runs on the
   other cores of the machine, not on an idle 2-core machine, and on commit
   97dc580, whose lint of z64 failed on one unused bit since mended. No idle
@@ -435,5 +438,7 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   check it.
 - The dj_out proof takes about 2.3 times as long with the admission capture
   register: 306 s on two cores in the 2-core CI run, 405 s alone on an idle
-  8-core machine and 365 s at a load average of about 12. The time limit of a
-  proof run was raised from 600 s to 1,200 s for it.
+  8-core machine, 365 s at a load average of about 12, and 374 s in a run of
+  `make formal` with two runs at once on a 6-core machine shared with five
+  layout runs (load average about 10), where the whole stage took 374 s. The
+  time limit of a proof run was raised from 600 s to 1,200 s for it.
