@@ -33,7 +33,8 @@ if [ "$status" -eq 0 ] && [ "${line#TEST $test SKIP}" != "$line" ]; then
   echo "TEST $build/$test SKIP${line#TEST $test SKIP} (seed $seed)"
   exit 0
 fi
-if [ -z "$line" ]; then
+# a pass line from a run that then ends badly is no pass
+if [ -z "$line" ] || [ "${line#TEST $test FAIL}" = "$line" ]; then
   line="TEST $test FAIL exit status $status: $(grep -m1 -E '%(Error|Fatal)|Assertion' "$log")"
 fi
 echo "${line/TEST $test/TEST $build/$test} (seed $seed, log $log)"
