@@ -167,8 +167,8 @@ module dj_out
   // is registered here and lands one cycle later. A buffer is read no earlier than two cycles
   // after its done flag, so the last write has landed by then.
   logic [PARTS-1:0]                wr_en_q;
-  logic [PARTS-1:0][HD_ADDR_W-1:0] wr_addr_q;
-  logic [PARTS-1:0][    LANES-1:0] wr_data_q;
+  logic [PARTS-1:0][HD_ADDR_W-1:0] wr_addr;
+  logic [PARTS-1:0][    LANES-1:0] wr_data;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +179,9 @@ module dj_out
   end
 
   for (genvar part = 0; part < PARTS; part++) begin : g_wr
-    logic wr_clk;
+    logic                 wr_clk;
+    logic [HD_ADDR_W-1:0] addr_q;
+    logic [    LANES-1:0] data_q;
 
     dj_clkgate #(
         .BITS(HD_ADDR_W + LANES)
@@ -191,10 +193,13 @@ module dj_out
     );
 
     always_ff @(posedge wr_clk) begin
-      wr_addr_q[part] <= HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
+      addr_q <= HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
           + HD_ADDR_W'(hd_col_i[part]);
-      wr_data_q[part] <= hd_data_i[part];
+      data_q <= hd_data_i[part];
     end
+
+    assign wr_addr[part] = addr_q;
+    assign wr_data[part] = data_q;
   end
 
   // hard-decision buffers
@@ -214,8 +219,8 @@ module dj_out
         .raddr_i(rd_addr),
         .rdata_o(rd_data[part]),
         .we_i   (wr_en_q[part]),
-        .waddr_i(wr_addr_q[part]),
-        .wdata_i(wr_data_q[part]),
+        .waddr_i(wr_addr[part]),
+        .wdata_i(wr_data[part]),
         .wmask_i('1)
     );
   end
@@ -622,7 +627,7 @@ module dj_out
     read_after_last_write :
     assert property (@(posedge clk_i) disable iff (!rst_n)
         rd_en[part] && wr_en_q[part]
-        |-> wr_addr_q[part] < base_q || 32'(wr_addr_q[part]) >= 32'(base_q) + SLOTS);
+        |-> wr_addr[part] < base_q || 32'(wr_addr[part]) >= 32'(base_q) + SLOTS);
     // verilog_format: on
   end
 
