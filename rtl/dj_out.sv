@@ -178,24 +178,18 @@ module dj_out
     end
   end
 
+  // The stage takes the ungated clock, because a gated one reaches these flops after the
+  // clock figure the write ports are timed from, and their inputs then need hold padding.
   for (genvar part = 0; part < PARTS; part++) begin : g_wr
-    logic                 wr_clk;
     logic [HD_ADDR_W-1:0] addr_q;
     logic [    LANES-1:0] data_q;
 
-    dj_clkgate #(
-        .BITS(HD_ADDR_W + LANES)
-    ) u_wr_gate (
-        .clk_i    (clk_i),
-        .en_i     (hd_we_i[part]),
-        .test_en_i(test_en_i),
-        .clk_o    (wr_clk)
-    );
-
-    always_ff @(posedge wr_clk) begin
-      addr_q <= HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
-          + HD_ADDR_W'(hd_col_i[part]);
-      data_q <= hd_data_i[part];
+    always_ff @(posedge clk_i) begin
+      if (hd_we_i[part]) begin
+        addr_q <= HD_ADDR_W'(hd_buf_i[part][BUF_W-1:0]) * HD_ADDR_W'(SLOTS)
+            + HD_ADDR_W'(hd_col_i[part]);
+        data_q <= hd_data_i[part];
+      end
     end
 
     assign wr_addr[part] = addr_q;
