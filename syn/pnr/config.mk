@@ -105,12 +105,11 @@ export HOLD_SLACK_MARGIN = 0.2
 ifeq ($(PNR_UNIT),dj_jobq)
 export HOLD_SLACK_MARGIN = 0.1
 endif
-# The hold repair of dj_out works on the clock tree as estimated after global routing, which put
-# the clock at its output beat register 0.45 ns later than the routed tree did, so that the
-# m_out_o outputs repaired to 0.2 ns ended 0.0083 ns short. This unit is repaired to 0.4 ns.
-ifeq ($(PNR_UNIT),dj_out)
-export HOLD_SLACK_MARGIN = 0.4
-endif
+# dj_out was repaired to 0.4 ns of hold while its hard-decision writes went straight to the
+# macros, because the m_out_o outputs repaired to 0.2 ns ended 0.0083 ns short in one run. With
+# the write stage, the repair after clock tree synthesis, where the estimated tree is about 0.5 ns
+# deeper than the routed figure the ports count from, reached its buffer limit at 0.4 ns with the
+# stage's inputs and the macro data pins both padded, so dj_out is repaired to 0.2 ns again.
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
