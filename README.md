@@ -290,6 +290,8 @@ the unit's row.
 | dj_enc | 8 lanes | d5af58b | stopped after 192 min in detailed routing (26,812 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.01 ns | | | | |
 | dj_llrin | 16 lanes | 662fbfc, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 112 min in detailed routing (15,704 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.18 ns, against -0.934 ns for the earlier RTL at the same step, with 8 transitions above the library limit | | | | |
 | dj_part | 4 lanes | 2704e66, stage X flag and offset copied per block row | stopped after 70 min in detailed routing (19,851 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup -0.07 ns | | | | |
+| dj_out | shipped | 89b59eb, hard-decision writes registered at the unit edge on the gated clock, hold repaired to 0.4 ns | stopped by the flow in the hold repair after clock tree synthesis, at its buffer limit (RSZ-0060) after 3,132 hold buffers, no result | | | | |
+| dj_out | shipped | e180920, the write stage on the ungated clock, hold repaired to 0.4 ns | stopped by the flow at the same step and limit after 3,222 hold buffers, no result | | | | |
 
 The rows from commit d5af58b on are runs of the present RTL of their unit. On
 it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
@@ -312,6 +314,14 @@ request, which leaves logic in dj_enc, to a macro address. The runs of dj_llrin,
 dj_enc and dj_part were stopped in detailed routing, so whether the gearbox
 stage clears the dj_llrin miss is known only from the estimate after global
 routing (+0.18 ns).
+
+Two later changes answer the dj_out and dj_codetab_ram misses. dj_out registers
+the hard-decision writes at its edge, on the ungated clock, so no input port
+reaches a macro pin. dj_enc_core picks the dense row one cycle ahead and sends
+the read request to dj_codetab_ram from flops. With the write stage, repair to
+0.4 ns of hold in dj_out stopped twice at the flow's buffer limit after clock
+tree synthesis, where the estimated tree is about 0.5 ns deeper than the routed
+figure its ports count from, so dj_out is repaired to the shared 0.2 ns again.
 
 ## Release 1.0
 
@@ -362,8 +372,7 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   estimated +0.18 ns of setup slack against -0.934 ns for the earlier RTL at the
   same step, dj_enc +0.01 ns and dj_part -0.07 ns. dj_jobq is repaired to
   0.1 ns of hold instead of the shared 0.2 ns, because repair to 0.2 ns stops
-  the flow at its buffer limit on the hold loops of its queue entries, and
-  dj_out to 0.4 ns. The dj_codetab_ram row was run before its shift value was
+  the flow at its buffer limit on the hold loops of its queue entries. The dj_codetab_ram row was run before its shift value was
   cut to the shift width, which leaves the shipped netlist as it was, because
   the shift width and the circulant-size field are both 7 bits at 80 lanes.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
