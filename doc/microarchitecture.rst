@@ -350,15 +350,6 @@ reaches the head one cycle later than before, long before its result, and a
 reject job starts on the stream one cycle later when the list is empty. The
 decoded stream loses no cycle per frame.
 
-The hard-decision writes of the partitions are registered at the edge of dj_out
-as well (enable, address and the 80-bit word of each partition) and reach the
-macros one cycle later. Taken straight from the ports, the write address had to
-cross the macro field and carried hold delay cells for the macros' address
-hold, which pushed it past setup. A buffer is read no earlier than two cycles
-after the result that sets its done flag, and the last write of a job comes no
-later than that result, so the read follows every write. An assertion checks
-that a read never meets a write of the same buffer still in the register.
-
 =========== ==========================================================================
 Cycle       Admission
 =========== ==========================================================================
@@ -366,6 +357,27 @@ Cycle       Admission
 ``t + 1``   in the capture register, counted in ``adm_ready_o`` and ``idle_o``
 ``t + 2``   in the order list, at the head when the list held no other entry
 =========== ==========================================================================
+
+Hard-decision write stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hard-decision writes of the partitions are registered at the edge of dj_out
+as well and reach the macros one cycle later. Each partition has a write enable
+flop with reset and a register of the macro address (``hd_buf_i`` times the
+column slots of a buffer, plus ``hd_col_i``) and the 80-bit word, loaded while
+its ``hd_we_i`` is high. Taken straight from the ports, the write address had to
+cross the macro field and carried hold delay cells for the macros' address
+hold, which pushed it past setup.
+
+The address and data registers take the ungated clock with a load enable. Behind
+a clock gate they were clocked after the clock figure from which the write ports
+are timed, so their inputs needed hold padding too, and the hold repair of
+dj_out then reached its buffer limit.
+
+A buffer is read no earlier than two cycles after the result that sets its done
+flag, and the last write of a job comes no later than that result, so the read
+follows every write. Assertion ``read_after_last_write`` checks that a read
+never meets a write of the same buffer that is still in the stage.
 
 LLR intake
 ----------
@@ -1006,6 +1018,12 @@ these wrappers, and it checks that none of them is enabled while the block is
 idle. Host writes into the code table are not datapath activity, so the idle
 check leaves out the cycles of a host access.
 
+The write stage of dj_out is the exception. Its address and data registers (4 x
+87 flops in the shipped build) take the ungated clock with a load enable, see
+`Hard-decision write stage`_, so their clock runs in every cycle and the
+activity figure does not count them. The hard-decision RAM writes behind them
+are counted as before.
+
 Layout
 ------
 
@@ -1102,26 +1120,31 @@ deep beside a shallower macro tree, with 1.7 ns of skew at the slow corner
 obsolete in the installed OpenROAD and changes nothing, so the registers were
 moved into dj_codetab, which gets a compact die and one balanced tree.
 
-Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
-dj_out. The pushes of dj_jobq and the admissions of dj_out enter capture
-registers, which take the hold padding of the inputs. The library has no flop with a load
-enable, so every queue entry keeps its value through a multiplexer from its own output, and that loop has about
-0.16 ns of hold slack at the fast corner. These loops put 2,572 endpoints
-within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
-Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow at its
-buffer limit after 2,126 hold buffers. The path from a capture register into
-an entry has about 0.2 ns of hold slack. The
-macros need 0.34 to 0.64 ns of hold on their address and data pins at the fast
-corner. Where a port led straight to a macro pin, hold repair padded the path
-with delay cells of about 0.6 ns each at the slow corner (nine on ``hd_col_i``
-of dj_out, five on ``dense_rd_en_i`` of dj_codetab_ram), and the padded path
-then missed setup. The hard-decision writes therefore enter a register at the
-edge of dj_out, and the dense-row read request leaves flops in dj_enc_core,
-whose row is picked one cycle ahead from the next pending set, so it arrives
-early in the flop class. dj_out is
-repaired to 0.4 ns of hold, because the clock tree as estimated after global
-routing reached its output beat register 0.45 ns later than the routed tree
-did, and the ``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short.
+Hold is repaired with a margin of 0.2 ns, and of 0.1 ns in dj_jobq. The pushes
+of dj_jobq and the admissions of dj_out enter capture registers, which take the
+hold padding of the inputs. The library has no flop with a load enable, so every
+queue entry keeps its value through a multiplexer from its own output, and that
+loop has about 0.16 ns of hold slack at the fast corner. These loops put 2,572
+endpoints within 0.2 ns of hold after clock tree synthesis (2,508 in the routed
+layout). Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow
+at its buffer limit after 2,126 hold buffers. The path from a capture register
+into an entry has about 0.2 ns of hold slack. The macros need 0.34 to 0.64 ns of
+hold on their address and data pins at the fast corner. Where a port led
+straight to a macro pin, hold repair padded the path with delay cells of about
+0.6 ns each at the slow corner (nine on ``hd_col_i`` of dj_out, five on
+``dense_rd_en_i`` of dj_codetab_ram), and the padded path then missed setup. The
+hard-decision writes therefore enter a register at the edge of dj_out, and the
+dense-row read request leaves flops in dj_enc_core, whose row is picked one
+cycle ahead from the next pending set, so it arrives early in the flop class.
+
+dj_out was repaired to 0.4 ns of hold while its writes went straight to the
+macros, because the clock tree as estimated after global routing reached its
+output beat register 0.45 ns later than the routed tree did, and the
+``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short in one run. With
+the write stage, repair to 0.4 ns after clock tree synthesis reached the buffer
+limit with the inputs of the stage and the macro data pins both padded, so
+dj_out is repaired to 0.2 ns again. No layout of dj_out with the write stage has
+finished, so whether ``m_out_o`` meets hold at that margin is not known.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist, timed against the unit's own routed clock
@@ -1286,7 +1309,9 @@ binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
 at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 ``cq_entry_o``, ``stat_valid_o``, ``stat_o`` and the bank release), which leave
 flops one cycle after the last output beat, and its admission ready
-``adm_ready_o``. The LLR read data of dj_llrin
+``adm_ready_o``. The hard-decision writes of dj_part (``hd_we_o``, ``hd_buf_o``,
+``hd_col_o`` and ``hd_data_o``) are in the flop class too, and in dj_out they
+meet only the write stage. The LLR read data of dj_llrin
 leaves a flop too, but that flop sits beside the macro field of a die sized to 52 macros, far from
 the pins, so it has a class of its own with a deadline of 2.5 ns. The receiving
 flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period. The
