@@ -645,12 +645,14 @@ m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued, enc_co
 ===== ==== ==========================================================================
 
 The tests that run in CI on p2 only were also run once on the shipped build
-with seed 1, on the testbench binary of a CI run of the present RTL, outside CI
-(``dv/tb/run.sh`` with build ship, the same runs ``make test-matrix`` makes for
-these tests with seed 1). All twelve passed: soak, spec_axi_map, spec_axi_hold,
-spec_stream_len, spec_stream_cq, spec_iter_edges, spec_stats_clear,
-enc_length_flag, enc_list_ends, enc_short_punct, enc_shared_slot and
-enc_stall_beats. Seeds 2 and 3 of these tests on the shipped build have not run.
+with seed 1, outside CI, on the testbench binary of a CI run (``dv/tb/run.sh``
+with build ship, the same runs ``make test-matrix`` makes for these tests with
+seed 1). All twelve passed: soak, spec_axi_map, spec_axi_hold, spec_stream_len,
+spec_stream_cq, spec_iter_edges, spec_stats_clear, enc_length_flag,
+enc_list_ends, enc_short_punct, enc_shared_slot and enc_stall_beats. That binary
+was built from an earlier RTL, before the hard-decision write stage of dj_out
+and the registered dense-row read request of dj_enc_core. Seeds 2 and 3 of these
+tests on the shipped build have not run.
 
 A test in the known-failing list of the testbench makefile runs and
 is reported with the verdict KNOWN-FAIL in place of FAIL, so it does not fail CI,
@@ -856,7 +858,7 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The table holds 35 rows in 11 units, 18 of them in control units and 17 in
+The table holds 41 rows in 13 units, 23 of them in control units and 18 in
 datapath units. Every unit of the table is listed in ``dv/mutants/ci_units.txt``,
 so ``make mutants-ci`` runs the whole table from one schema build of the shipped
 testbench. A row is killed only when its test fails with the fault at the seed
@@ -923,13 +925,36 @@ needs a width of 200 bits, which no accepted code has, so the row is waived.
 Row M34 moved with its line into dj_beat_pack, which dj_out and dj_enc_out
 share, so the fault now reaches both output streams.
 
+Rows M41 to M44 were drawn from the lines changed by the admission capture
+register of dj_out, the split of the code table and the gearbox stage of
+dj_llrin, and rows M45 and M46 from the lines of the hard-decision write stage
+of dj_out and the registered dense-row read request of dj_enc_core. dj_codetab_ram
+counts as a control unit, like dj_codetab it was split from, so M03, M43 and M44
+are control rows. M41 to M44 were in the table for the CI run that the README
+gives under Measured results, and M45 and M46 were drawn after it.
+
+===== ============== =================================================== ===========
+Row   Unit           Fault                                               Test
+===== ============== =================================================== ===========
+M41   dj_out         admission taken on valid or ready                   clean
+M42   dj_codetab     RAM write port valid only for a shift write that is clean
+                     also an offer
+M43   dj_codetab_ram a shift write enables its row in every partition    clean
+                     but its own
+M44   dj_codetab_ram shift read address subtracts the column slot        clean
+M45   dj_out         write enables of the write stage cleared in every   clean
+                     cycle while the unit runs
+M46   dj_enc_core    dense-row read request raised only while no row is  enc_codes
+                     pending
+===== ============== =================================================== ===========
+
 Run time
 ~~~~~~~~
 
 One schema build replaces a build per row, and the test runs are short, because
-the progress watchdog stops a row that hangs the design within seconds. In a
-CI run on an otherwise idle 8-core machine the mutant stage took 3 minutes
-10 seconds for the 35 rows, most of it the schema build. Hierarchical
+the progress watchdog stops a row that hangs the design within seconds. Most of
+the mutant stage is the schema build, and the README, section Measured results,
+gives the time of the stage in the latest CI run. Hierarchical
 verilation of dj_part was not adopted, because the four partitions differ in
 their ``PART`` parameter, so each is converted and compiled as a block of its
 own. The compiler cache stays on for copies of their own, but it cannot help the
@@ -1139,7 +1164,8 @@ named after its unit (``dj_out_gate``, ``dj_part_gate_0``), and the top module
 wrappers and the clock-gate wrapper are black boxes. ``read_slang`` gives every
 black-box instance the port widths of the first instance, so its black boxes are
 replaced, before the hierarchy is checked, by stubs made from the wrappers' RTL
-headers, and any resized port connection fails the step.
+headers, and any resized port connection fails the step. The counts below are
+those of the run whose step figures close this section.
 
 ========================= =======
 Netlist of the gate build Count
@@ -1237,7 +1263,8 @@ Port                      Control bits
 ========================= =================================
 
 The figures below come from one run of ``make gate`` on an 8-core machine shared
-with ten layout runs and other builds (load 25 to 35). The peak is that of the
+with ten layout runs and other builds (load 25 to 35), on an earlier tree than
+the one whose gate-level figures the README gives under Measured results. The peak is that of the
 largest single process of the step.
 
 ============================= =========== =========== ==========================================
@@ -1387,13 +1414,6 @@ simulation the push is picked by ``$urandom``.
 ============ =============== ========================================================== ============== ======
 Proof        Unit            Properties                                                 Kind           Time
 ============ =============== ========================================================== ============== ======
-fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
-                             flags equal the transfers, a tracked entry leaves within   k-induction
-                             ``DEPTH`` cycles with pop ready
-jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
-                             (bank, limit, mode, reject), the tracked completion entry  pdr
-                             is the head at its place, bank acquire and reject at the
-                             push, full and count flags of both queues
 out          dj_out          every beat of the tracked job carries its tag, the job     unbounded,     365 s
                              leaves only after its result, in the cycle after its last  pdr
                              beat its hard-decision buffer is freed once, its bank is
@@ -1407,6 +1427,13 @@ out          dj_out          every beat of the tracked job carries its tag, the 
                              one and finds room in the list, and the admission ready
                              is high exactly while the list and that register have
                              room
+fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
+                             flags equal the transfers, a tracked entry leaves within   k-induction
+                             ``DEPTH`` cycles with pop ready
+jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
+                             (bank, limit, mode, reject), the tracked completion entry  pdr
+                             is the head at its place, bank acquire and reject at the
+                             push, full and count flags of both queues
 sched        dj_sched        an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
                              one result per admitted buffer, the LLR buffer is freed    k-induction
                              with the frame's result and not before, an iteration of a  of 24 cycles
@@ -1528,8 +1555,10 @@ par_free_after_take   tabwait  dj_enc_out frees the fix register only after taki
 ===================== ======== ===============================================================
 
 ``make formal`` runs ``dv/formal/run.sh`` with one SymbiYosys run per core, at
-most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
-per proof. A failed assertion, an unreached cover, an undecided proof or a run
+most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS``
+or ``FAIL`` line per proof. The proof and cover runs start in the order of the
+table above, the dj_out proof first, because it takes longest and would
+otherwise end the target late. A failed assertion, an unreached cover, an undecided proof or a run
 past ``FORMAL_TIMEOUT`` (1,200 s) fails the target. The limit was 600 s until the
 admission capture register of dj_out made its proof take 306 to 405 s alone. ``FORMAL_RTL`` names another
 RTL folder for the run, so that a planted fault can be checked on a copy.
