@@ -264,8 +264,10 @@ Tests
 
 The decoded stream is always ready unless a test holds it. The tests random,
 b2b, reject, out_stall_full, reset_out, et_shift, nfix_zero, slots_high,
-et_limit, stats_sat, spec_llr, spec_tab_bits, tab_traffic_dec, tab_banks and
-tab_landing apply random backpressure to it for part or all of their traffic.
+et_limit, stats_sat, spec_llr, spec_tab_bits, spec_stream_len, tab_traffic_dec,
+tab_banks, tab_landing, enc_shared_slot, soak, approx_interleave,
+approx_offsets, approx_random, race_admit, race_intake and race_table apply
+random backpressure to it for part or all of their traffic.
 
 ==================== =================================================================== =============
 Test                 Stimulus                                                            Covers
