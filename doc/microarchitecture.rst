@@ -478,7 +478,7 @@ F     LLR, shifts and edge signs arrive; α is negated where the edge sign is se
 V1    APP = λ + Σ α
 V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
 B     reverse rotate of β and the hard decision into row order; hard decisions are
-      written to the hard-decision buffer
+      sent to the hard-decision buffer of dj_out
 C     row accumulator update (min1, min2 in exact passes, idx, sign, parity); edge signs
       written
 X     pass end: sign and parity exchange, syndrome reduce, ``min2'`` formed in
@@ -502,15 +502,16 @@ registers the syndrome result, so ``synd_valid_i`` of dj_sched is high in cycle
 ``t + 9`` at the earliest, and its R stage reads the new row state in both
 modes.
 
-Every pass writes its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
-column issued in ``t``. Partition ``p`` raises ``hd_we_o`` only in the column
-slots where it is enabled, and then ``hd_col_o`` is the column slot ``c``, so the
-word is block column ``c·P + p``. ``hd_data_o`` is in lane order (bit ``l`` is
-lane ``l`` of that block column), with lanes at or above ``Z`` and shortened
-lanes written as 0. ``hd_buf_o`` is the job's hard-decision buffer. Each pass
-overwrites the words of the previous one, and the decode result
-(``done_valid_o`` of dj_sched) follows the syndrome result of the last pass, four
-cycles after that pass's last write.
+Every pass sends its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
+column issued in ``t``, and dj_out writes them into its buffer RAM in ``t + 6``
+(see `Hard-decision write stage`_). Partition ``p`` raises ``hd_we_o`` only in
+the column slots where it is enabled, and then ``hd_col_o`` is the column slot
+``c``, so the word is block column ``c·P + p``. ``hd_data_o`` is in lane order
+(bit ``l`` is lane ``l`` of that block column), with lanes at or above ``Z`` and
+shortened lanes written as 0. ``hd_buf_o`` is the job's hard-decision buffer.
+Each pass overwrites the words of the previous one, and the decode result
+(``done_valid_o`` of dj_sched) follows the syndrome result of the last pass,
+four cycles after that pass's last write leaves the partitions.
 
 Two depths decide whether the slots alternate without a bubble. The decision
 depth is the 8 cycles from the issue of a pass's last column in cycle ``t`` to
