@@ -1144,8 +1144,8 @@ output beat register 0.45 ns later than the routed tree did, and the
 ``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short in one run. With
 the write stage, repair to 0.4 ns after clock tree synthesis reached the buffer
 limit with the inputs of the stage and the macro data pins both padded, so
-dj_out is repaired to 0.2 ns again. No layout of dj_out with the write stage has
-finished, so whether ``m_out_o`` meets hold at that margin is not known.
+dj_out is repaired to 0.2 ns again. Whether ``m_out_o`` meets hold at that
+margin is not known until a layout of dj_out with the write stage finishes.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist, timed against the unit's own routed clock
@@ -1264,7 +1264,11 @@ Every figure is the routed tree of a finished run, named by the commit that
 run read. For dj_jobq, dj_sched and the 4-lane dj_part this is not the unit's
 last finished run. Their later runs with the approximate second minimum routed
 to 0.656 ns and 0.297 ns, 0.408 ns and 0.187 ns, and 1.153 ns and 0.549 ns.
-Those figures have not been copied into the constraint file.
+Those figures have not been copied into the constraint file. The figures of
+dj_out, dj_enc and dj_codetab_ram come from runs before the hard-decision write
+stage of dj_out and the registered dense-row read request of dj_enc_core. The
+README, section Measured results, lists no finished run of these units with
+either change.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
