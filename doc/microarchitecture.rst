@@ -846,7 +846,12 @@ Codeword flow
    from staging in one cycle and runs ``Z`` generator rows.
 3. The accumulators move to the fix register. Each listed position whose bit in
    ``c0`` differs from the user's bit is marked, and the marked dense rows are
-   read one per cycle and added. Meanwhile the engines run the next codeword.
+   read one per cycle, from the cycle after the move, and added. Meanwhile the
+   engines run the next codeword. The read request (``dense_rd_en_o`` and
+   ``dense_rd_row_o``) leaves flops, because it drives macro addresses in
+   dj_codetab_ram, so the lowest marked row is picked from the next cycle's
+   marks one cycle ahead. Assertion ``read_request_ahead`` checks that the
+   request equals what the present marks select.
 4. dj_enc_out walks the information columns from its RAM (lanes ``sh(j)`` to
    ``Z - q - 1``) and then the parity columns from the fix register, packs the
    bits into 128-bit beats and releases the bank (``release_o``) from a flop in
