@@ -617,7 +617,10 @@ Builds and seeds
 
 The datapath tests are random, tied, interleave, full_mode, zero_llr, shortened,
 puncture, et_shift, limits, small_code, z_codes, b2b, out_stall, out_stall_full
-and reset_queued. CI runs the tests below. ``make test-matrix``, outside CI,
+and reset_queued. A run passes only when its log holds the test's pass line and
+the simulator exits with status 0, so a pass line from a run that then stops on
+an error or an assertion counts as a failure. A run is stopped after 900 s of
+wall time and then fails. CI runs the tests below. ``make test-matrix``, outside CI,
 runs every test on every build with seeds 1 to 3. A test whose check cannot
 run on a build ends with the verdict SKIP and its reason (throughput_long on a
 build of fewer than 73 lanes), which the matrix counts apart from passes and
