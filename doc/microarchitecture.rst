@@ -27,7 +27,8 @@ dj_vnu          the variable-node lanes of one partition (two stages)
 dj_cnu          row accumulators, row state of both slots, edge-sign memory
 dj_synd         cross-partition sign and parity exchange, syndrome, flip count
 dj_mexch        minimum merge of full min-sum mode across the partitions, two compare levels
-dj_out          admission-order list, hard-decision buffers, information-bit extraction, output
+dj_out          admission-order list, hard-decision write stage and buffers, information-bit
+                extraction, output
 dj_beat_pack    lane alignment, gearbox and output beat register of dj_out and dj_enc_out
 dj_stats        statistics counters
 dj_enc          encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
