@@ -1049,28 +1049,35 @@ router of the installed OpenROAD with a heap underflow during the incremental
 routing of the repair step, a known fault of that router. dj_llrin is run at
 16 lanes, the fewest at which its LLR RAMs are still SRAM macros (three per RAM).
 
-=========== ===== ================= ==========================================
-Unit        Lanes Synthesized       Shipped size (whole-block synthesis)
-=========== ===== ================= ==========================================
-dj_part     4     17,339 cells      303,042 cells, 15 SRAM macros
-dj_enc      8     32,074 cells      127,415 cells, 3 SRAM macros
-dj_mexch    8     12,366 cells      94,547 cells
-dj_llrin    16    12 SRAM macros    30,775 cells, 52 SRAM macros
-=========== ===== ================= ==========================================
+=========== ===== ============================== ==========================================
+Unit        Lanes Last finished layout           Shipped size (whole-block synthesis)
+=========== ===== ============================== ==========================================
+dj_part     4     18,840 cells                   319,984 cells, 15 SRAM macros
+dj_enc      8     27,918 cells                   127,502 cells, 3 SRAM macros
+dj_mexch    8     11,509 cells                   94,543 cells
+dj_llrin    16    21,041 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
+=========== ===== ============================== ==========================================
+
+Both columns are taken from the README, section Measured results, which names
+the RTL of each run. The layout counts are those of the unit's last finished
+run and include the buffers of repair and of the clock tree. For dj_part, dj_enc
+and dj_llrin that run predates the present RTL of the unit.
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
 buffer of the netlist before placement, so that repair buffers only the nets
 that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
 floorplan is exercised by dj_codetab_ram (28 macros) and dj_out (12 macros) at the
-shipped size and by dj_llrin at 16 lanes (12 macros). The cell count of the
-16-lane dj_llrin after layout is 21,041 (``make pnr``).
+shipped size and by dj_llrin at 16 lanes (12 macros).
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
 margin. Most of the area of dj_codetab_ram, dj_llrin and dj_out is SRAM macros,
 so their core is sized to the macros with their halos and the edge channel
-instead. dj_codetab_ram is filled to 50% and dj_llrin to 40% (3.1 mm). The code
+instead. dj_codetab_ram is filled to 50% and dj_llrin to 40% (3.1 mm). The cells
+of dj_codetab_ram are placed at a density of 0.62 for wire length and timing
+only, because with routability-driven placement the overflow swung between 0.50
+and 0.60 for over 5,000 iterations without converging. The code
 table laid out as one unit, with its parameter registers, came to 3.4 mm across
 at 50%, and at 35% it was about 4 mm across with a clock tree 4.2 ns deep.
 dj_out is filled to 30%, because the macro placer found no arrangement for it
@@ -1090,11 +1097,10 @@ above is that of the whole code table, parameter registers included.
 
 The other units contain no macro at the sizes they are laid out at. The pins may sit on every track of all four edges, because the exchange
 units have more pins than every second track can take (6,347 on the 24-lane
-dj_mexch). In dj_sched, dj_synd, dj_jobq and the 8-lane dj_mexch the router
-then left two spacing
-violations between the clock net and the data pins beside the clock pin, so
-there the clock pin is placed first, in the middle of the bottom edge, with no
-other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
+dj_mexch). In dj_sched, dj_synd, dj_jobq, dj_regs and the 8-lane dj_mexch the
+router then left spacing violations between the clock net and the data pins
+beside the clock pin, so there the clock pin is placed first, in the middle of
+the bottom edge, with no other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
 of a twentieth of the core side, and at least 60 µm, between the pins and the
 nearest macro for the pin nets to reach the logic. The macro placer does not keep the
 macros of dj_codetab_ram inside that fence but sets them against the core edges,
