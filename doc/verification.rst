@@ -936,7 +936,8 @@ dj_llrin, and rows M45 and M46 from the lines of the hard-decision write stage
 of dj_out and the registered dense-row read request of dj_enc_core. dj_codetab_ram
 counts as a control unit, like dj_codetab it was split from, so M03, M43 and M44
 are control rows. M41 to M44 were in the table for the CI run that the README
-gives under Measured results, and M45 and M46 were drawn after it.
+gives under Measured results, and M45 and M46 were drawn after it, so no verdict
+of theirs is recorded.
 
 ===== ============== =================================================== ===========
 Row   Unit           Fault                                               Test
@@ -1470,6 +1471,12 @@ about 13, where the cover runs took 32 s and 27 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
+
+Every time above, and every result of the planted faults below, was taken
+before the hard-decision write stage of dj_out and the registered dense-row read
+request of dj_enc_core. The read request issues every read in the same cycle as
+before, and no property of the dj_out proof reads the write stage, but no run of
+these proofs on the present RTL is recorded.
 
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
