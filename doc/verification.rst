@@ -216,8 +216,11 @@ Hard-decision monitor
 ---------------------
 
 A monitor bound into dj_out checks the pass rule on every decoded job without the
-reference model. It watches three interfaces of dj_out: the admissions from
-dj_sched, the hard-decision buffer writes and the decode results.
+reference model. It watches three interfaces of dj_out at its ports: the
+admissions from dj_sched, the hard-decision buffer writes of the partitions,
+which it sees a cycle before the write stage of dj_out writes them, and the
+decode results. A fault of the write stage that changes a delivered bit
+therefore fails the comparison with the monitor's copy.
 
 The monitor keeps its own copy of every hard-decision buffer. A write names the
 buffer, the partition ``p`` and the column slot ``c``, and carries the hard
