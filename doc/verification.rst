@@ -247,9 +247,9 @@ well ahead of the global limit of 400,000 cycles (``+MAX_CYCLES``), which stays 
 a backstop. Either prints ``TEST <name> FAIL watchdog: ...``.
 
 The oldest job that has not left the decoded stream must deliver its last beat
-within a bound counted from the later of its frame's last LLR beat and the last
-output beat of the job ahead of it. The bound is ``limit·(C + C_max + 10) + 160
-+ beats``, where ``C_max = ceil(72 / P)`` allows for a partner job of the largest
+within a bound counted from the latest of its frame's last LLR beat, the last
+output beat of the job ahead of it and the end of the last reset. The bound is
+``limit·(C + C_max + 10) + 160 + beats``, where ``C_max = ceil(72 / P)`` allows for a partner job of the largest
 code and ``beats`` is the job's output beat count. Every cycle in which the
 testbench holds the decoded stream's TREADY low, or in which the completion queue
 is full and the job posts an entry, is added to the bound. A reject job gets 161
@@ -260,7 +260,8 @@ stream, some transfer or decode result must happen at least every 4,000 cycles
 (``+SILENT_LIMIT``). Transfers on the LLR, decoded and encoder streams, AXI4-Lite
 AW, W and B transfers and decode results count. Host reads do not, because the
 completion reader polls Q_STATUS while jobs run. Cycles in which the decoded
-stream is held by the testbench are not counted.
+stream is held by the testbench, or in which the completion queue is full and
+the oldest job posts an entry, are not counted.
 
 Tests
 -----
