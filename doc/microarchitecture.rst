@@ -989,11 +989,13 @@ four partitions, as shipped      2 or more        ``max(Z + 6, 18)``
 two partitions                   1 or more        ``max(Z + 16, 18)``
 ================================ ================ =======================
 
-SymbiYosys proves both figures on a build of 16 lanes for any input stream,
+SymbiYosys proved both figures on a build of 16 lanes for any input stream,
 output backpressure and table contents (``make formal``, proofs tabwait and
 tabwait1, under Formal proofs in the Darjeeling-LDPC verification plan). Its
 covers reach both terms of ``max(Z + 6, 18)``, and with ``Kb = 1`` a wait
-longer than that.
+longer than that. Those runs predate the registered dense-row read request of
+dj_enc_core. The request issues every read in the same cycle as before, but no
+run of the two proofs on the present RTL is recorded.
 
 Storage
 ~~~~~~~
