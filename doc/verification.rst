@@ -1153,10 +1153,12 @@ The gate build (``DJ_CFG_GATE``) has 32 lanes, 2 partitions, 5-bit messages,
 at most 3 block rows and 8 block columns, and the queues, buffers and code slots
 of the shipped build. It loads the project's code ``s4`` (Z = 31, Nb = 4,
 Mb = 3), which the testbench picks on a build with fewer than 32 block columns
-and fewer than 6 block rows (``s8`` with 6 rows). The shipped build (1.47 million cells) and p2 (726,279 cells) are far
-too large for one simulation job on the project's machines, and with 6 block
-rows the gate build gave 268,588 cells, and its Verilator build (with one module
-instance per cell) was stopped by the machine running out of memory. The gate build is the same RTL as the
+and fewer than 6 block rows (``s8`` with 6 rows). The shipped build (1.47
+million cells in an earlier run of ``make synth``) and p2 (726,279 cells in an
+earlier ``gate-synth`` run on p2) are far too large for one simulation job on the
+project's machines. With 6 block rows the gate build gave 268,588 cells in
+``gate-synth``, and its Verilator build (with one module instance per cell) was
+stopped by the machine running out of memory. The gate build is the same RTL as the
 shipped build with the same message width and every unit present, only with
 fewer lanes, partitions and rows.
 
@@ -1274,8 +1276,10 @@ Port                      Control bits
 
 The figures below come from one run of ``make gate`` on an 8-core machine shared
 with ten layout runs and other builds (load 25 to 35), on an earlier tree than
-the one whose gate-level figures the README gives under Measured results. The peak is that of the
-largest single process of the step.
+the one whose gate-level figures the README gives under Measured results. The
+peak is that of the largest single process of the step. Neither run saw the
+hard-decision write stage of dj_out or the registered dense-row read request of
+dj_enc_core, and ``make gate`` has not run on the present RTL.
 
 ============================= =========== =========== ==========================================
 Step                          Wall time   Peak memory Result
