@@ -941,7 +941,9 @@ of dj_out and the registered dense-row read request of dj_enc_core. dj_codetab_r
 counts as a control unit, like dj_codetab it was split from, so M03, M43 and M44
 are control rows. M41 to M44 were in the table for the CI run that the README
 gives under Measured results, and M45 and M46 were drawn after it, so no verdict
-of theirs is recorded.
+of theirs is recorded. That CI run, and every verdict given in this section,
+predates the hard-decision write stage of dj_out and the registered dense-row
+read request of dj_enc_core.
 
 ===== ============== =================================================== ===========
 Row   Unit           Fault                                               Test
