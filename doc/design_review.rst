@@ -108,7 +108,11 @@ issues does not pass yet.
        a bound of 1,007 (the head frame alone, 575 cycles, then 12 frames at the
        buffered output rate of 36 cycles), so no loss is seen on the decoded
        stream, because in-order output holds those frames behind the head in
-       any case.
+       any case. These figures come from the test's first run, which predates
+       the present output walk, end-of-job posts, admission capture register
+       and hard-decision write stage of dj_out. The test checks that the other
+       buffers fill ahead of the head's result, and it reports the loss
+       without a limit.
      - ``r13``
    * - R14
      - The cell estimate of the plan is low.
