@@ -27,7 +27,8 @@ dj_vnu          the variable-node lanes of one partition (two stages)
 dj_cnu          row accumulators, row state of both slots, edge-sign memory
 dj_synd         cross-partition sign and parity exchange, syndrome, flip count
 dj_mexch        minimum merge of full min-sum mode across the partitions, two compare levels
-dj_out          admission-order list, hard-decision buffers, information-bit extraction, output
+dj_out          admission-order list, hard-decision write stage and buffers, information-bit
+                extraction, output
 dj_beat_pack    lane alignment, gearbox and output beat register of dj_out and dj_enc_out
 dj_stats        statistics counters
 dj_enc          encoder top: intake, parity engines and output joined by ``dj_enc_word_t``
@@ -350,15 +351,6 @@ reaches the head one cycle later than before, long before its result, and a
 reject job starts on the stream one cycle later when the list is empty. The
 decoded stream loses no cycle per frame.
 
-The hard-decision writes of the partitions are registered at the edge of dj_out
-as well (enable, address and the 80-bit word of each partition) and reach the
-macros one cycle later. Taken straight from the ports, the write address had to
-cross the macro field and carried hold delay cells for the macros' address
-hold, which pushed it past setup. A buffer is read no earlier than two cycles
-after the result that sets its done flag, and the last write of a job comes no
-later than that result, so the read follows every write. An assertion checks
-that a read never meets a write of the same buffer still in the register.
-
 =========== ==========================================================================
 Cycle       Admission
 =========== ==========================================================================
@@ -366,6 +358,27 @@ Cycle       Admission
 ``t + 1``   in the capture register, counted in ``adm_ready_o`` and ``idle_o``
 ``t + 2``   in the order list, at the head when the list held no other entry
 =========== ==========================================================================
+
+Hard-decision write stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hard-decision writes of the partitions are registered at the edge of dj_out
+as well and reach the macros one cycle later. Each partition has a write enable
+flop with reset and a register of the macro address (``hd_buf_i`` times the
+column slots of a buffer, plus ``hd_col_i``) and the 80-bit word, loaded while
+its ``hd_we_i`` is high. Taken straight from the ports, the write address had to
+cross the macro field and carried hold delay cells for the macros' address
+hold, which pushed it past setup.
+
+The address and data registers take the ungated clock with a load enable. Behind
+a clock gate they were clocked after the clock figure from which the write ports
+are timed, so their inputs needed hold padding too, and the hold repair of
+dj_out then reached its buffer limit.
+
+A buffer is read no earlier than two cycles after the result that sets its done
+flag, and the last write of a job comes no later than that result, so the read
+follows every write. Assertion ``read_after_last_write`` checks that a read
+never meets a write of the same buffer that is still in the stage.
 
 LLR intake
 ----------
@@ -466,7 +479,7 @@ F     LLR, shifts and edge signs arrive; α is negated where the edge sign is se
 V1    APP = λ + Σ α
 V2    β = sat(APP - α), hard decision, flip flag (the flip word leaves for dj_synd)
 B     reverse rotate of β and the hard decision into row order; hard decisions are
-      written to the hard-decision buffer
+      sent to the hard-decision buffer of dj_out
 C     row accumulator update (min1, min2 in exact passes, idx, sign, parity); edge signs
       written
 X     pass end: sign and parity exchange, syndrome reduce, ``min2'`` formed in
@@ -490,15 +503,16 @@ registers the syndrome result, so ``synd_valid_i`` of dj_sched is high in cycle
 ``t + 9`` at the earliest, and its R stage reads the new row state in both
 modes.
 
-Every pass writes its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
-column issued in ``t``. Partition ``p`` raises ``hd_we_o`` only in the column
-slots where it is enabled, and then ``hd_col_o`` is the column slot ``c``, so the
-word is block column ``c·P + p``. ``hd_data_o`` is in lane order (bit ``l`` is
-lane ``l`` of that block column), with lanes at or above ``Z`` and shortened
-lanes written as 0. ``hd_buf_o`` is the job's hard-decision buffer. Each pass
-overwrites the words of the previous one, and the decode result
-(``done_valid_o`` of dj_sched) follows the syndrome result of the last pass, four
-cycles after that pass's last write.
+Every pass sends its hard decisions to dj_out in stage B, cycle ``t + 5`` for a
+column issued in ``t``, and dj_out writes them into its buffer RAM in ``t + 6``
+(see `Hard-decision write stage`_). Partition ``p`` raises ``hd_we_o`` only in
+the column slots where it is enabled, and then ``hd_col_o`` is the column slot
+``c``, so the word is block column ``c·P + p``. ``hd_data_o`` is in lane order
+(bit ``l`` is lane ``l`` of that block column), with lanes at or above ``Z`` and
+shortened lanes written as 0. ``hd_buf_o`` is the job's hard-decision buffer.
+Each pass overwrites the words of the previous one, and the decode result
+(``done_valid_o`` of dj_sched) follows the syndrome result of the last pass,
+four cycles after that pass's last write leaves the partitions.
 
 Two depths decide whether the slots alternate without a bubble. The decision
 depth is the 8 cycles from the issue of a pass's last column in cycle ``t`` to
@@ -833,7 +847,12 @@ Codeword flow
    from staging in one cycle and runs ``Z`` generator rows.
 3. The accumulators move to the fix register. Each listed position whose bit in
    ``c0`` differs from the user's bit is marked, and the marked dense rows are
-   read one per cycle and added. Meanwhile the engines run the next codeword.
+   read one per cycle, from the cycle after the move, and added. Meanwhile the
+   engines run the next codeword. The read request (``dense_rd_en_o`` and
+   ``dense_rd_row_o``) leaves flops, because it drives macro addresses in
+   dj_codetab_ram, so the lowest marked row is picked from the next cycle's
+   marks one cycle ahead. Assertion ``read_request_ahead`` checks that the
+   request equals what the present marks select.
 4. dj_enc_out walks the information columns from its RAM (lanes ``sh(j)`` to
    ``Z - q - 1``) and then the parity columns from the fix register, packs the
    bits into 128-bit beats and releases the bank (``release_o``) from a flop in
@@ -970,11 +989,13 @@ four partitions, as shipped      2 or more        ``max(Z + 6, 18)``
 two partitions                   1 or more        ``max(Z + 16, 18)``
 ================================ ================ =======================
 
-SymbiYosys proves both figures on a build of 16 lanes for any input stream,
+SymbiYosys proved both figures on a build of 16 lanes for any input stream,
 output backpressure and table contents (``make formal``, proofs tabwait and
 tabwait1, under Formal proofs in the Darjeeling-LDPC verification plan). Its
 covers reach both terms of ``max(Z + 6, 18)``, and with ``Kb = 1`` a wait
-longer than that.
+longer than that. Those runs predate the registered dense-row read request of
+dj_enc_core. The request issues every read in the same cycle as before, but no
+run of the two proofs on the present RTL is recorded.
 
 Storage
 ~~~~~~~
@@ -1006,6 +1027,12 @@ these wrappers, and it checks that none of them is enabled while the block is
 idle. Host writes into the code table are not datapath activity, so the idle
 check leaves out the cycles of a host access.
 
+The write stage of dj_out is the exception. Its address and data registers (4 x
+87 flops in the shipped build) take the ungated clock with a load enable, see
+`Hard-decision write stage`_, so their clock runs in every cycle and the
+activity figure does not count them. The hard-decision RAM writes behind them
+are counted as before.
+
 Layout
 ------
 
@@ -1024,28 +1051,35 @@ router of the installed OpenROAD with a heap underflow during the incremental
 routing of the repair step, a known fault of that router. dj_llrin is run at
 16 lanes, the fewest at which its LLR RAMs are still SRAM macros (three per RAM).
 
-=========== ===== ================= ==========================================
-Unit        Lanes Synthesized       Shipped size (whole-block synthesis)
-=========== ===== ================= ==========================================
-dj_part     4     17,339 cells      303,042 cells, 15 SRAM macros
-dj_enc      8     32,074 cells      127,415 cells, 3 SRAM macros
-dj_mexch    8     12,366 cells      94,547 cells
-dj_llrin    16    12 SRAM macros    30,775 cells, 52 SRAM macros
-=========== ===== ================= ==========================================
+=========== ===== ============================== ==========================================
+Unit        Lanes Last finished layout           Shipped size (whole-block synthesis)
+=========== ===== ============================== ==========================================
+dj_part     4     18,840 cells                   319,984 cells, 15 SRAM macros
+dj_enc      8     27,918 cells                   127,502 cells, 3 SRAM macros
+dj_mexch    8     11,509 cells                   94,543 cells
+dj_llrin    16    21,041 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
+=========== ===== ============================== ==========================================
+
+Both columns are taken from the README, section Measured results, which names
+the RTL of each run. The layout counts are those of the unit's last finished
+run and include the buffers of repair and of the clock tree. For dj_part, dj_enc
+and dj_llrin that run predates the present RTL of the unit.
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
 buffer of the netlist before placement, so that repair buffers only the nets
 that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
 floorplan is exercised by dj_codetab_ram (28 macros) and dj_out (12 macros) at the
-shipped size and by dj_llrin at 16 lanes (12 macros). The cell count of the
-16-lane dj_llrin after layout is 21,041 (``make pnr``).
+shipped size and by dj_llrin at 16 lanes (12 macros).
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
 margin. Most of the area of dj_codetab_ram, dj_llrin and dj_out is SRAM macros,
 so their core is sized to the macros with their halos and the edge channel
-instead. dj_codetab_ram is filled to 50% and dj_llrin to 40% (3.1 mm). The code
+instead. dj_codetab_ram is filled to 50% and dj_llrin to 40% (3.1 mm). The cells
+of dj_codetab_ram are placed at a density of 0.62 for wire length and timing
+only, because with routability-driven placement the overflow swung between 0.50
+and 0.60 for over 5,000 iterations without converging. The code
 table laid out as one unit, with its parameter registers, came to 3.4 mm across
 at 50%, and at 35% it was about 4 mm across with a clock tree 4.2 ns deep.
 dj_out is filled to 30%, because the macro placer found no arrangement for it
@@ -1065,11 +1099,10 @@ above is that of the whole code table, parameter registers included.
 
 The other units contain no macro at the sizes they are laid out at. The pins may sit on every track of all four edges, because the exchange
 units have more pins than every second track can take (6,347 on the 24-lane
-dj_mexch). In dj_sched, dj_synd, dj_jobq and the 8-lane dj_mexch the router
-then left two spacing
-violations between the clock net and the data pins beside the clock pin, so
-there the clock pin is placed first, in the middle of the bottom edge, with no
-other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
+dj_mexch). In dj_sched, dj_synd, dj_jobq, dj_regs and the 8-lane dj_mexch the
+router then left spacing violations between the clock net and the data pins
+beside the clock pin, so there the clock pin is placed first, in the middle of
+the bottom edge, with no other pin within 5 µm of it. The macros are fenced away from every edge, which leaves a channel
 of a twentieth of the core side, and at least 60 µm, between the pins and the
 nearest macro for the pin nets to reach the logic. The macro placer does not keep the
 macros of dj_codetab_ram inside that fence but sets them against the core edges,
@@ -1102,26 +1135,31 @@ deep beside a shallower macro tree, with 1.7 ns of skew at the slow corner
 obsolete in the installed OpenROAD and changes nothing, so the registers were
 moved into dj_codetab, which gets a compact die and one balanced tree.
 
-Hold is repaired with a margin of 0.2 ns, 0.1 ns in dj_jobq and 0.4 ns in
-dj_out. The pushes of dj_jobq and the admissions of dj_out enter capture
-registers, which take the hold padding of the inputs. The library has no flop with a load
-enable, so every queue entry keeps its value through a multiplexer from its own output, and that loop has about
-0.16 ns of hold slack at the fast corner. These loops put 2,572 endpoints
-within 0.2 ns of hold after clock tree synthesis (2,508 in the routed layout).
-Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow at its
-buffer limit after 2,126 hold buffers. The path from a capture register into
-an entry has about 0.2 ns of hold slack. The
-macros need 0.34 to 0.64 ns of hold on their address and data pins at the fast
-corner. Where a port led straight to a macro pin, hold repair padded the path
-with delay cells of about 0.6 ns each at the slow corner (nine on ``hd_col_i``
-of dj_out, five on ``dense_rd_en_i`` of dj_codetab_ram), and the padded path
-then missed setup. The hard-decision writes therefore enter a register at the
-edge of dj_out, and the dense-row read request leaves flops in dj_enc_core,
-whose row is picked one cycle ahead from the next pending set, so it arrives
-early in the flop class. dj_out is
-repaired to 0.4 ns of hold, because the clock tree as estimated after global
-routing reached its output beat register 0.45 ns later than the routed tree
-did, and the ``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short.
+Hold is repaired with a margin of 0.2 ns, and of 0.1 ns in dj_jobq. The pushes
+of dj_jobq and the admissions of dj_out enter capture registers, which take the
+hold padding of the inputs. The library has no flop with a load enable, so every
+queue entry keeps its value through a multiplexer from its own output, and that
+loop has about 0.16 ns of hold slack at the fast corner. These loops put 2,572
+endpoints within 0.2 ns of hold after clock tree synthesis (2,508 in the routed
+layout). Each loop needs a buffer of its own, so repair to 0.2 ns stops the flow
+at its buffer limit after 2,126 hold buffers. The path from a capture register
+into an entry has about 0.2 ns of hold slack. The macros need 0.34 to 0.64 ns of
+hold on their address and data pins at the fast corner. Where a port led
+straight to a macro pin, hold repair padded the path with delay cells of about
+0.6 ns each at the slow corner (nine on ``hd_col_i`` of dj_out, five on
+``dense_rd_en_i`` of dj_codetab_ram), and the padded path then missed setup. The
+hard-decision writes therefore enter a register at the edge of dj_out, and the
+dense-row read request leaves flops in dj_enc_core, whose row is picked one
+cycle ahead from the next pending set, so it arrives early in the flop class.
+
+dj_out was repaired to 0.4 ns of hold while its writes went straight to the
+macros, because the clock tree as estimated after global routing reached its
+output beat register 0.45 ns later than the routed tree did, and the
+``m_out_o`` outputs repaired to 0.2 ns ended 0.0083 ns short in one run. With
+the write stage, repair to 0.4 ns after clock tree synthesis reached the buffer
+limit with the inputs of the stage and the macro data pins both padded, so
+dj_out is repaired to 0.2 ns again. Whether ``m_out_o`` meets hold at that
+margin is not known until a layout of dj_out with the write stage finishes.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist, timed against the unit's own routed clock
@@ -1240,7 +1278,11 @@ Every figure is the routed tree of a finished run, named by the commit that
 run read. For dj_jobq, dj_sched and the 4-lane dj_part this is not the unit's
 last finished run. Their later runs with the approximate second minimum routed
 to 0.656 ns and 0.297 ns, 0.408 ns and 0.187 ns, and 1.153 ns and 0.549 ns.
-Those figures have not been copied into the constraint file.
+Those figures have not been copied into the constraint file. The figures of
+dj_out, dj_enc and dj_codetab_ram come from runs before the hard-decision write
+stage of dj_out and the registered dense-row read request of dj_enc_core. The
+README, section Measured results, lists no finished run of these units with
+either change.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.
@@ -1286,7 +1328,9 @@ binding and ``reject_o`` of dj_jobq. So are the posts of dj_out
 at the end of a job (``hd_free_o``, ``hd_free_buf_o``, ``cq_push_o``,
 ``cq_entry_o``, ``stat_valid_o``, ``stat_o`` and the bank release), which leave
 flops one cycle after the last output beat, and its admission ready
-``adm_ready_o``. The LLR read data of dj_llrin
+``adm_ready_o``. The hard-decision writes of dj_part (``hd_we_o``, ``hd_buf_o``,
+``hd_col_o`` and ``hd_data_o``) are in the flop class too, and in dj_out they
+meet only the write stage. The LLR read data of dj_llrin
 leaves a flop too, but that flop sits beside the macro field of a die sized to 52 macros, far from
 the pins, so it has a class of its own with a deadline of 2.5 ns. The receiving
 flop in dj_part takes ``llr_i`` straight in and keeps 6.9 ns of the period. The

@@ -216,8 +216,11 @@ Hard-decision monitor
 ---------------------
 
 A monitor bound into dj_out checks the pass rule on every decoded job without the
-reference model. It watches three interfaces of dj_out: the admissions from
-dj_sched, the hard-decision buffer writes and the decode results.
+reference model. It watches three interfaces of dj_out at its ports: the
+admissions from dj_sched, the hard-decision buffer writes of the partitions,
+which it sees a cycle before the write stage of dj_out writes them, and the
+decode results. A fault of the write stage that changes a delivered bit
+therefore fails the comparison with the monitor's copy.
 
 The monitor keeps its own copy of every hard-decision buffer. A write names the
 buffer, the partition ``p`` and the column slot ``c``, and carries the hard
@@ -244,9 +247,9 @@ well ahead of the global limit of 400,000 cycles (``+MAX_CYCLES``), which stays 
 a backstop. Either prints ``TEST <name> FAIL watchdog: ...``.
 
 The oldest job that has not left the decoded stream must deliver its last beat
-within a bound counted from the later of its frame's last LLR beat and the last
-output beat of the job ahead of it. The bound is ``limit·(C + C_max + 10) + 160
-+ beats``, where ``C_max = ceil(72 / P)`` allows for a partner job of the largest
+within a bound counted from the latest of its frame's last LLR beat, the last
+output beat of the job ahead of it and the end of the last reset. The bound is
+``limit·(C + C_max + 10) + 160 + beats``, where ``C_max = ceil(72 / P)`` allows for a partner job of the largest
 code and ``beats`` is the job's output beat count. Every cycle in which the
 testbench holds the decoded stream's TREADY low, or in which the completion queue
 is full and the job posts an entry, is added to the bound. A reject job gets 161
@@ -257,15 +260,18 @@ stream, some transfer or decode result must happen at least every 4,000 cycles
 (``+SILENT_LIMIT``). Transfers on the LLR, decoded and encoder streams, AXI4-Lite
 AW, W and B transfers and decode results count. Host reads do not, because the
 completion reader polls Q_STATUS while jobs run. Cycles in which the decoded
-stream is held by the testbench are not counted.
+stream is held by the testbench, or in which the completion queue is full and
+the oldest job posts an entry, are not counted.
 
 Tests
 -----
 
 The decoded stream is always ready unless a test holds it. The tests random,
 b2b, reject, out_stall_full, reset_out, et_shift, nfix_zero, slots_high,
-et_limit, stats_sat, spec_llr, spec_tab_bits, tab_traffic_dec, tab_banks and
-tab_landing apply random backpressure to it for part or all of their traffic.
+et_limit, stats_sat, spec_llr, spec_tab_bits, spec_stream_len, tab_traffic_dec,
+tab_banks, tab_landing, enc_shared_slot, soak, approx_interleave,
+approx_offsets, approx_random, race_admit, race_intake and race_table apply
+random backpressure to it for part or all of their traffic.
 
 ==================== =================================================================== =============
 Test                 Stimulus                                                            Covers
@@ -615,7 +621,10 @@ Builds and seeds
 
 The datapath tests are random, tied, interleave, full_mode, zero_llr, shortened,
 puncture, et_shift, limits, small_code, z_codes, b2b, out_stall, out_stall_full
-and reset_queued. CI runs the tests below. ``make test-matrix``, outside CI,
+and reset_queued. A run passes only when its log holds the test's pass line and
+the simulator exits with status 0, so a pass line from a run that then stops on
+an error or an assertion counts as a failure. A run is stopped after 900 s of
+wall time and then fails. CI runs the tests below. ``make test-matrix``, outside CI,
 runs every test on every build with seeds 1 to 3. A test whose check cannot
 run on a build ends with the verdict SKIP and its reason (throughput_long on a
 build of fewer than 73 lanes), which the matrix counts apart from passes and
@@ -645,12 +654,14 @@ m6    3    regs, clean, interleave, shortened, limits, b2b, reset_queued, enc_co
 ===== ==== ==========================================================================
 
 The tests that run in CI on p2 only were also run once on the shipped build
-with seed 1, on the testbench binary of a CI run of the present RTL, outside CI
-(``dv/tb/run.sh`` with build ship, the same runs ``make test-matrix`` makes for
-these tests with seed 1). All twelve passed: soak, spec_axi_map, spec_axi_hold,
-spec_stream_len, spec_stream_cq, spec_iter_edges, spec_stats_clear,
-enc_length_flag, enc_list_ends, enc_short_punct, enc_shared_slot and
-enc_stall_beats. Seeds 2 and 3 of these tests on the shipped build have not run.
+with seed 1, outside CI, on the testbench binary of a CI run (``dv/tb/run.sh``
+with build ship, the same runs ``make test-matrix`` makes for these tests with
+seed 1). All twelve passed: soak, spec_axi_map, spec_axi_hold, spec_stream_len,
+spec_stream_cq, spec_iter_edges, spec_stats_clear, enc_length_flag,
+enc_list_ends, enc_short_punct, enc_shared_slot and enc_stall_beats. That binary
+was built from an earlier RTL, before the hard-decision write stage of dj_out
+and the registered dense-row read request of dj_enc_core. Seeds 2 and 3 of these
+tests on the shipped build have not run.
 
 A test in the known-failing list of the testbench makefile runs and
 is reported with the verdict KNOWN-FAIL in place of FAIL, so it does not fail CI,
@@ -856,7 +867,7 @@ KNOWN-FAIL         the test fails on the unmutated design and is in the testbenc
 Results
 ~~~~~~~
 
-The table holds 35 rows in 11 units, 18 of them in control units and 17 in
+The table holds 41 rows in 13 units, 23 of them in control units and 18 in
 datapath units. Every unit of the table is listed in ``dv/mutants/ci_units.txt``,
 so ``make mutants-ci`` runs the whole table from one schema build of the shipped
 testbench. A row is killed only when its test fails with the fault at the seed
@@ -923,13 +934,39 @@ needs a width of 200 bits, which no accepted code has, so the row is waived.
 Row M34 moved with its line into dj_beat_pack, which dj_out and dj_enc_out
 share, so the fault now reaches both output streams.
 
+Rows M41 to M44 were drawn from the lines changed by the admission capture
+register of dj_out, the split of the code table and the gearbox stage of
+dj_llrin, and rows M45 and M46 from the lines of the hard-decision write stage
+of dj_out and the registered dense-row read request of dj_enc_core. dj_codetab_ram
+counts as a control unit, like dj_codetab it was split from, so M03, M43 and M44
+are control rows. M41 to M44 were in the table for the CI run that the README
+gives under Measured results, and M45 and M46 were drawn after it, so no verdict
+of theirs is recorded. That CI run, and every verdict given in this section,
+predates the hard-decision write stage of dj_out and the registered dense-row
+read request of dj_enc_core.
+
+===== ============== =================================================== ===========
+Row   Unit           Fault                                               Test
+===== ============== =================================================== ===========
+M41   dj_out         admission taken on valid or ready                   clean
+M42   dj_codetab     RAM write port valid only for a shift write that is clean
+                     also an offer
+M43   dj_codetab_ram a shift write enables its row in every partition    clean
+                     but its own
+M44   dj_codetab_ram shift read address subtracts the column slot        clean
+M45   dj_out         write enables of the write stage cleared in every   clean
+                     cycle while the unit runs
+M46   dj_enc_core    dense-row read request raised only while no row is  enc_codes
+                     pending
+===== ============== =================================================== ===========
+
 Run time
 ~~~~~~~~
 
 One schema build replaces a build per row, and the test runs are short, because
-the progress watchdog stops a row that hangs the design within seconds. In a
-CI run on an otherwise idle 8-core machine the mutant stage took 3 minutes
-10 seconds for the 35 rows, most of it the schema build. Hierarchical
+the progress watchdog stops a row that hangs the design within seconds. Most of
+the mutant stage is the schema build, and the README, section Measured results,
+gives the time of the stage in the latest CI run. Hierarchical
 verilation of dj_part was not adopted, because the four partitions differ in
 their ``PART`` parameter, so each is converted and compiled as a block of its
 own. The compiler cache stays on for copies of their own, but it cannot help the
@@ -1118,10 +1155,12 @@ The gate build (``DJ_CFG_GATE``) has 32 lanes, 2 partitions, 5-bit messages,
 at most 3 block rows and 8 block columns, and the queues, buffers and code slots
 of the shipped build. It loads the project's code ``s4`` (Z = 31, Nb = 4,
 Mb = 3), which the testbench picks on a build with fewer than 32 block columns
-and fewer than 6 block rows (``s8`` with 6 rows). The shipped build (1.47 million cells) and p2 (726,279 cells) are far
-too large for one simulation job on the project's machines, and with 6 block
-rows the gate build gave 268,588 cells, and its Verilator build (with one module
-instance per cell) was stopped by the machine running out of memory. The gate build is the same RTL as the
+and fewer than 6 block rows (``s8`` with 6 rows). The shipped build (1.47
+million cells in an earlier run of ``make synth``) and p2 (726,279 cells in an
+earlier ``gate-synth`` run on p2) are far too large for one simulation job on the
+project's machines. With 6 block rows the gate build gave 268,588 cells in
+``gate-synth``, and its Verilator build (with one module instance per cell) was
+stopped by the machine running out of memory. The gate build is the same RTL as the
 shipped build with the same message width and every unit present, only with
 fewer lanes, partitions and rows.
 
@@ -1139,7 +1178,8 @@ named after its unit (``dj_out_gate``, ``dj_part_gate_0``), and the top module
 wrappers and the clock-gate wrapper are black boxes. ``read_slang`` gives every
 black-box instance the port widths of the first instance, so its black boxes are
 replaced, before the hierarchy is checked, by stubs made from the wrappers' RTL
-headers, and any resized port connection fails the step.
+headers, and any resized port connection fails the step. The counts below are
+those of the run whose step figures close this section.
 
 ========================= =======
 Netlist of the gate build Count
@@ -1237,8 +1277,11 @@ Port                      Control bits
 ========================= =================================
 
 The figures below come from one run of ``make gate`` on an 8-core machine shared
-with ten layout runs and other builds (load 25 to 35). The peak is that of the
-largest single process of the step.
+with ten layout runs and other builds (load 25 to 35), on an earlier tree than
+the one whose gate-level figures the README gives under Measured results. The
+peak is that of the largest single process of the step. Neither run saw the
+hard-decision write stage of dj_out or the registered dense-row read request of
+dj_enc_core, and ``make gate`` has not run on the present RTL.
 
 ============================= =========== =========== ==========================================
 Step                          Wall time   Peak memory Result
@@ -1387,13 +1430,6 @@ simulation the push is picked by ``$urandom``.
 ============ =============== ========================================================== ============== ======
 Proof        Unit            Properties                                                 Kind           Time
 ============ =============== ========================================================== ============== ======
-fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
-                             flags equal the transfers, a tracked entry leaves within   k-induction
-                             ``DEPTH`` cycles with pop ready
-jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
-                             (bank, limit, mode, reject), the tracked completion entry  pdr
-                             is the head at its place, bank acquire and reject at the
-                             push, full and count flags of both queues
 out          dj_out          every beat of the tracked job carries its tag, the job     unbounded,     365 s
                              leaves only after its result, in the cycle after its last  pdr
                              beat its hard-decision buffer is freed once, its bank is
@@ -1407,6 +1443,13 @@ out          dj_out          every beat of the tracked job carries its tag, the 
                              one and finds room in the list, and the admission ready
                              is high exactly while the list and that register have
                              room
+fifo3, fifo4 dj_fifo         two tracked entries pop in order and in place, count and   unbounded,     4 s
+                             flags equal the transfers, a tracked entry leaves within   k-induction
+                             ``DEPTH`` cycles with pop ready
+jobq         dj_jobq         a descriptor pops as the job its rules bind at the push    unbounded,     112 s
+                             (bank, limit, mode, reject), the tracked completion entry  pdr
+                             is the head at its place, bank acquire and reject at the
+                             push, full and count flags of both queues
 sched        dj_sched        an admission takes a hard-decision buffer no frame holds,  unbounded,     75 s
                              one result per admitted buffer, the LLR buffer is freed    k-induction
                              with the frame's result and not before, an iteration of a  of 24 cycles
@@ -1438,6 +1481,12 @@ about 13, where the cover runs took 32 s and 27 s. The
 tabwait property module spans three units, so the testbench top binds it into
 dj_ldpc, and its proof wrapper connects the three units as dj_ldpc does, without
 the decoder.
+
+Every time above, and every result of the planted faults below, was taken
+before the hard-decision write stage of dj_out and the registered dense-row read
+request of dj_enc_core. The read request issues every read in the same cycle as
+before, and no property of the dj_out proof reads the write stage, but no run of
+these proofs on the present RTL is recorded.
 
 Each proof also runs its cover statements, and an unreached cover fails the
 proof. They show a tracked entry leaving a full queue after the longest wait, a
@@ -1528,8 +1577,10 @@ par_free_after_take   tabwait  dj_enc_out frees the fix register only after taki
 ===================== ======== ===============================================================
 
 ``make formal`` runs ``dv/formal/run.sh`` with one SymbiYosys run per core, at
-most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS`` or ``FAIL`` line
-per proof. A failed assertion, an unreached cover, an undecided proof or a run
+most four at once (``FORMAL_JOBS``), and prints one ``CHECK formal-<name> PASS``
+or ``FAIL`` line per proof. The proof and cover runs start in the order of the
+table above, the dj_out proof first, because it takes longest and would
+otherwise end the target late. A failed assertion, an unreached cover, an undecided proof or a run
 past ``FORMAL_TIMEOUT`` (1,200 s) fails the target. The limit was 600 s until the
 admission capture register of dj_out made its proof take 306 to 405 s alone. ``FORMAL_RTL`` names another
 RTL folder for the run, so that a planted fault can be checked on a copy.
