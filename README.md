@@ -153,7 +153,10 @@ one OpenSTA run links the whole hierarchical netlist, so the paths between the
 partitions and the shared units are timed. Setup is checked at the slow corner
 (1.08 V, 125 °C) and hold at the fast corner (1.32 V, -40 °C), with wire-load
 estimates, an ideal clock and no placement. A flat run was not attempted. The
-figures below come from a run on the present RTL.
+figures below come from a run on the tree before the code-table split, the
+admission and write stages of dj_out, the gearbox stage of dj_llrin, the
+per-row copies in the partition and the registered dense-row request of
+dj_enc_core (see the known issues).
 
 | Unit | Instances | Cells each | Flops each | SRAM macros each |
 | --- | --- | --- | --- | --- |
@@ -201,7 +204,7 @@ port traces (every `dj_ldpc` port in every cycle) are identical on the two: 771,
 1,515 and 800 cycles. The Icarus reset check of the whole netlist from X finds
 every control output known after reset, with an AXI4-Lite access and a stream
 beat in the first cycle after reset behaving as specified. These results come
-from a run on the present RTL. The earlier difference in cycle counts between netlist and RTL came from
+from a run on the same earlier tree as the synthesis figures. The earlier difference in cycle counts between netlist and RTL came from
 the testbench, which drew its stimulus from the same random generator as the
 checkers bound into the RTL, so one seed gave different stimulus on the two
 (verification plan, section Gate-level checks). The target took 9 minutes
@@ -293,8 +296,9 @@ the unit's row.
 | dj_out | shipped | 89b59eb, hard-decision writes registered at the unit edge on the gated clock, hold repaired to 0.4 ns | stopped by the flow in the hold repair after clock tree synthesis, at its buffer limit (RSZ-0060) after 3,132 hold buffers, no result | | | | |
 | dj_out | shipped | e180920, the write stage on the ungated clock, hold repaired to 0.4 ns | stopped by the flow at the same step and limit after 3,222 hold buffers, no result | | | | |
 
-The rows from commit d5af58b on are runs of the present RTL of their unit. On
-it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
+The rows from commit d5af58b on are runs of the present RTL of their unit,
+except those of dj_out, dj_enc and dj_codetab_ram, whose RTL or port classes
+changed later. On it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
 dj_codetab pass, and dj_sched and dj_jobq pass from their runs with the
 approximate second minimum, whose RTL is unchanged. dj_regs needed its clock pin
 placed alone, like the exchange units, after its first run left one spacing
@@ -398,7 +402,7 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   locks its folder, its runs stop with make, and a report that does not hold
   exactly one set of counts fails the check. Whether this was the cause of
   that run is not known. `make elab` passed twice in a row into the same
-  folders on an earlier tree. In the 2-core CI run of the present RTL it gave
+  folders on an earlier tree. In the 2-core CI run of commit 97dc580 it gave
   ship 313,720 cells, p2 166,716, z64 255,084, m4 166,686 and m6 166,736 (m4
   and m6 now at 2 partitions).
 - Verilator 5.052 reads `item.index` in the `with` clause of an array method
@@ -426,8 +430,8 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   finish frames faster than that on this code. No stated target covers it.
 - Design review finding R13 (hard-decision buffers filled by a partner's
   finished frames under uneven early termination) is accepted, not fixed. Test
-  `r13` measures it: the partner slot waits 410 cycles per head frame at limit
-  31, and the decoded stream loses no throughput, because in-order output holds
+  `r13` measures it: in its first run, on an earlier dj_out, the partner slot
+  waited 410 cycles per head frame at limit 31, and the decoded stream loses no throughput, because in-order output holds
   those frames behind the head anyway.
 - At the shipped 80 lanes each stage X copy of the approximate flag and
   offset drives the offset adders of one block row (80 lanes), but the full-mode
