@@ -443,8 +443,9 @@ hold no data corruption, no hang and no missing feature of release 1.0.
   figure exists for either check node. The offset adder's min1 operand is held
   at zero in exact passes, but no figure shows the power it saves.
 - `make synth` and `make gate` have not been run on the present RTL (the code
-  table split, the admission register of dj_out, the gearbox stage of dj_llrin
-  and the per-row copies in the partition), because the machine was given to
+  table split, the admission register and write stage of dj_out, the gearbox
+  stage of dj_llrin, the per-row copies in the partition and the registered
+  dense-row request of dj_enc_core), because the machine was given to
   the layout runs. Their figures above are from the tree before these changes.
 - The dj_llrin proof does not cover the rule that a frame's record leaves only
   after its last column is written. Only the simulation assertions of dj_llrin
