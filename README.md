@@ -115,7 +115,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 30 min 52 s on commit 75d0bb3 on an otherwise idle machine, clean clone, empty HOME (260 checks passed, none failed): lint and the builds 12 min 53 s, elab 41 s, test 3 min 9 s, coverage 3 min 19 s, formal 6 min 46 s (405 s of it the dj_out proof), mutants 3 min 52 s (target missed by 52 s, see the known issues) | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 28 min 3 s on commit c2fefcd, clean clone, empty HOME, with no other build, simulation or layout on the machine (262 checks passed, none failed): lint and the builds 11 min 54 s, elab 36 s, test 3 min 1 s, coverage 3 min 16 s, formal 5 min 17 s (317 s of it the dj_out proof), mutants 3 min 46 s | `.ci/run` |
 | CI wall time on 2 cores | at most 100 minutes | 77 min 40 s on commit 97dc580 (259 checks passed, 1 failed: Verilator lint of z64 on an unused bit of the code table's shift value, mended in f70fb1d), on cores 0 and 1 of a machine whose other six cores ran six layout runs; lint and the builds took 43 min 11 s, elab 1 min 22 s, test 8 min 39 s, coverage 10 min 34 s, formal 5 min 10 s, mutants 8 min 22 s | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
@@ -382,15 +382,10 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
-- CI takes 30 min 52 s on 8 cores, 52 s above the aim of 30 minutes. Lint and
-  the builds fell from 20 min 27 s to 12 min 53 s with the 4-bit and 6-bit
-  builds at 2 partitions and the compiles sharing one job pool, but the formal
-  stage rose to 6 min 46 s, most of it the dj_out proof with the admission
-  capture register (405 s). That proof now starts first, which gains only the
-  1 to 2 s of the FIFO proofs that ran ahead of it at four runs at once. The
-  formal stage therefore still lasts as long as the dj_out proof, and the run
-  needs a shorter proof of the order list, or time saved in another stage, to
-  come inside the aim.
+- The formal stage of CI lasts as long as the dj_out proof (317 s in the 8-core
+  run on commit c2fefcd, up to 405 s alone on an earlier run), which starts
+  first. The 8-core run is inside its aim by under two minutes, so a slower
+  proof or build can push it over.
 - The 2-core CI figure (77 min 40 s) was taken beside six layout runs on the
   other cores of the machine, not on an idle 2-core machine, and on commit
   97dc580, whose lint of z64 failed on one unused bit since mended. No idle
