@@ -350,12 +350,33 @@ The layout check is not met for three units, and no layout of the shipped sizes
 of the partition, dj_enc, dj_mexch and dj_llrin exists. The known issues below
 hold no data corruption, no hang and no missing feature of release 1.0.
 
+## Release 1.1
+
+Release 1.1 adds the approximate second minimum. It is not tagged yet, because
+its layout check is not met and `make synth` and `make gate` have not run on
+its RTL (see the known issues). Each release check with its figure on commit
+c2fefcd:
+
+| Check | Result | Make target |
+| --- | --- | --- |
+| lint | Verilator `-Wall` and slang clean on all five builds | `make lint` (in `.ci/run`) |
+| elab | every build elaborates with no latch outside the clock gate, no combinational loop and no undriven or multiply driven net | `make elab` (in `.ci/run`) |
+| test | 158 top-level runs (81 shipped, 43 p2, 12 z64, 11 m4, 11 m6), the rotate, RAM and model tests, all pass | `make test` (in `.ci/run`) |
+| coverage | 99.6 % of lines and branches, 68 of 68 cover points | `make coverage` (in `.ci/run`) |
+| formal | 8 of 8 proofs pass, all unbounded | `make formal` (in `.ci/run`) |
+| mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
+| CI | 262 checks passed, none failed, 28 min 3 s on 8 cores | `.ci/run` |
+| make synth | not run on this RTL | `make synth` |
+| make pnr | not met, see the layout table and the known issues | `make pnr` |
+| make gate | not run on this RTL | `make gate` |
+
 ## Known issues
 
 - Release 1.1 (the approximate second minimum) is built and tested but not
-  tagged, because its layout check is not met (dj_out and dj_codetab_ram fail,
-  dj_enc, dj_llrin and dj_part have no finished run on the present RTL) and
-  `make synth` and `make gate` have not run on the present RTL.
+  tagged, because its layout check is not met (dj_out, dj_codetab_ram, dj_enc,
+  dj_llrin and dj_part have no finished run on the present RTL, and the last
+  finished runs of dj_out and dj_codetab_ram failed) and `make synth` and
+  `make gate` have not run on the present RTL.
 - `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
   dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq and the flop unit
   dj_codetab pass against their own routed figures. dj_out, with the admission capture register, finished one run and misses
