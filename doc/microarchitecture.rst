@@ -1262,7 +1262,7 @@ Unit           Build    Latency, slow Latency, fast Taken from
 ============== ======== ============= ============= ===========================
 dj_regs        shipped  0.586 ns      0.261 ns      routed tree, run of 06ef828
 dj_codetab     shipped  0.762 ns      0.362 ns      routed tree, run of d2f7144
-dj_codetab_ram shipped  2.127 ns      1.199 ns      routed tree, run of 2704e66
+dj_codetab_ram shipped  2.151 ns      1.153 ns      routed tree, run of c2fefcd
 dj_jobq        shipped  0.663 ns      0.300 ns      routed tree, run of 962ddac
 dj_stats       shipped  0.593 ns      0.281 ns      routed tree, run of d5af58b
 dj_out         shipped  2.047 ns      0.976 ns      routed tree, run of b622db8

@@ -17,7 +17,7 @@ if {[info exists ::env(DESIGN_NAME)]} {
 set latencies {
   dj_regs    {0.586 0.261}
   dj_codetab {0.762 0.362}
-  dj_codetab_ram {2.127 1.199}
+  dj_codetab_ram {2.151 1.153}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.593 0.281}
   dj_out     {2.047 0.976}
