@@ -23,7 +23,7 @@ set latencies {
   dj_out     {1.837 0.886}
   dj_synd    {0.848 0.387}
   dj_sched   {0.403 0.182}
-  dj_part:DJ_CFG_L4   {1.263 0.613}
+  dj_part:DJ_CFG_L4   {1.297 0.600}
   dj_mexch:DJ_CFG_L8  {1.075 0.487}
   dj_enc:DJ_CFG_L8    {1.539 0.691}
   dj_llrin:DJ_CFG_L16 {2.441 1.318}
