@@ -1270,7 +1270,7 @@ dj_synd        shipped  0.848 ns      0.387 ns      routed tree, run of d5af58b
 dj_sched       shipped  0.403 ns      0.182 ns      routed tree, run of 82a7e95
 dj_part        4 lanes  1.297 ns      0.600 ns      routed tree, run of c2fefcd
 dj_mexch       8 lanes  1.075 ns      0.487 ns      routed tree, run of d5af58b
-dj_enc         8 lanes  1.539 ns      0.691 ns      routed tree, run of 05919cd
+dj_enc         8 lanes  1.631 ns      0.740 ns      routed tree, run of c2fefcd
 dj_llrin       16 lanes 2.441 ns      1.318 ns      routed tree, run of f6aeb4d
 ============== ======== ============= ============= ===========================
 

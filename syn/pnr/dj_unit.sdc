@@ -25,7 +25,7 @@ set latencies {
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.297 0.600}
   dj_mexch:DJ_CFG_L8  {1.075 0.487}
-  dj_enc:DJ_CFG_L8    {1.539 0.691}
+  dj_enc:DJ_CFG_L8    {1.631 0.740}
   dj_llrin:DJ_CFG_L16 {2.441 1.318}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG

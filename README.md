@@ -296,6 +296,7 @@ the unit's row.
 | dj_out | shipped | 89b59eb, hard-decision writes registered at the unit edge on the gated clock, hold repaired to 0.4 ns | stopped by the flow in the hold repair after clock tree synthesis, at its buffer limit (RSZ-0060) after 3,132 hold buffers, no result | | | | |
 | dj_out | shipped | e180920, the write stage on the ungated clock, hold repaired to 0.4 ns | stopped by the flow at the same step and limit after 3,222 hold buffers, no result | | | | |
 | dj_codetab_ram | shipped | c2fefcd, dense-row read request from flops in dj_enc | finished in 48 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -1.5611 ns from `wr_index_i[4]` through seven hold delay cells to a shift RAM write address register | -0.1727 ns from a shift RAM read register to `shift_rd_data_o[15]` | +2.1687 ns, +1.5769 ns | 2.151 ns, 1.153 ns |
+| dj_enc | 8 lanes | c2fefcd, dense-row read request from flops | finished in 172 min: 27,706 cells, routed, 6 router violations, FAIL | -0.0888 ns from `s_enc_i[1]` to the intake word register | -0.0193 ns from the release register to `release_code_o[1]` | +0.5557 ns, +0.5437 ns | 1.631 ns, 0.740 ns |
 | dj_part | 4 lanes | c2fefcd, stage X flag and offset copied per block row | finished in 102 min: 19,149 cells, routed, no router violation, PASS | +0.3238 ns | +0.0725 ns | +0.6581 ns, +0.3930 ns | 1.297 ns, 0.600 ns |
 | dj_out | shipped | c2fefcd, hard-decision write stage on the ungated clock, hold repaired to 0.2 ns | finished in 95 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.4731 ns | -0.0443 ns from the output beat register to `m_out_o[163]` | +1.3487 ns, +0.2670 ns | 1.837 ns, 0.886 ns |
 
