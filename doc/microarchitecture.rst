@@ -1054,16 +1054,16 @@ routing of the repair step, a known fault of that router. dj_llrin is run at
 =========== ===== ============================== ==========================================
 Unit        Lanes Last finished layout           Shipped size (whole-block synthesis)
 =========== ===== ============================== ==========================================
-dj_part     4     18,840 cells                   319,984 cells, 15 SRAM macros
-dj_enc      8     27,918 cells                   127,502 cells, 3 SRAM macros
+dj_part     4     19,149 cells                   319,984 cells, 15 SRAM macros
+dj_enc      8     27,706 cells                   127,502 cells, 3 SRAM macros
 dj_mexch    8     11,509 cells                   94,543 cells
 dj_llrin    16    21,041 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
 =========== ===== ============================== ==========================================
 
 Both columns are taken from the README, section Measured results, which names
 the RTL of each run. The layout counts are those of the unit's last finished
-run and include the buffers of repair and of the clock tree. For dj_part, dj_enc
-and dj_llrin that run predates the present RTL of the unit.
+run and include the buffers of repair and of the clock tree. For dj_llrin that
+run predates the present RTL of the unit.
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
 buffer of the netlist before placement, so that repair buffers only the nets

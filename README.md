@@ -331,6 +331,18 @@ the read request to dj_codetab_ram from flops. With the write stage, repair to
 tree synthesis, where the estimated tree is about 0.5 ns deeper than the routed
 figure its ports count from, so dj_out is repaired to the shared 0.2 ns again.
 
+On commit c2fefcd, dj_part at 4 lanes passes with the per-row copies. dj_out
+meets setup by 0.4731 ns, so the write stage cleared its input miss, and misses
+hold by 0.0443 ns at `m_out_o`. dj_enc at 8 lanes misses setup by 0.0888 ns at
+its stream intake and hold by 0.0193 ns at `release_code_o`, and leaves 6
+router violations. dj_codetab_ram misses setup by 1.5611 ns on its write index
+and hold by 0.1727 ns at its shift read port. Its input ports still reach the
+macro address and data pins through logic, the macros need about 0.37 ns of
+hold at the fast corner, and the hold repair pads those inputs with chains of
+up to seven delay cells (2,980 hold buffers after clock tree synthesis), which
+then miss setup. The dj_llrin run was still in detailed routing when the runs
+had to end.
+
 ## Release 1.0
 
 Release 1.0 is the tree tagged `v1.0`, whose ID register reads 0x444A0100
