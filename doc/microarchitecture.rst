@@ -1265,7 +1265,7 @@ dj_codetab     shipped  0.762 ns      0.362 ns      routed tree, run of d2f7144
 dj_codetab_ram shipped  2.151 ns      1.153 ns      routed tree, run of c2fefcd
 dj_jobq        shipped  0.663 ns      0.300 ns      routed tree, run of 962ddac
 dj_stats       shipped  0.593 ns      0.281 ns      routed tree, run of d5af58b
-dj_out         shipped  1.837 ns      0.886 ns      routed tree, run of c2fefcd
+dj_out         shipped  1.884 ns      0.935 ns      routed tree, run of 9fa4e83
 dj_synd        shipped  0.848 ns      0.387 ns      routed tree, run of d5af58b
 dj_sched       shipped  0.403 ns      0.182 ns      routed tree, run of 82a7e95
 dj_part        4 lanes  1.297 ns      0.600 ns      routed tree, run of c2fefcd

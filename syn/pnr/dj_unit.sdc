@@ -20,7 +20,7 @@ set latencies {
   dj_codetab_ram {2.151 1.153}
   dj_jobq    {0.663 0.300}
   dj_stats   {0.593 0.281}
-  dj_out     {1.837 0.886}
+  dj_out     {1.884 0.935}
   dj_synd    {0.848 0.387}
   dj_sched   {0.403 0.182}
   dj_part:DJ_CFG_L4   {1.297 0.600}

@@ -296,6 +296,8 @@ the unit's row.
 | dj_out | shipped | 89b59eb, hard-decision writes registered at the unit edge on the gated clock, hold repaired to 0.4 ns | stopped by the flow in the hold repair after clock tree synthesis, at its buffer limit (RSZ-0060) after 3,132 hold buffers, no result | | | | |
 | dj_out | shipped | e180920, the write stage on the ungated clock, hold repaired to 0.4 ns | stopped by the flow at the same step and limit after 3,222 hold buffers, no result | | | | |
 | dj_codetab_ram | shipped | c2fefcd, dense-row read request from flops in dj_enc | finished in 48 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -1.5611 ns from `wr_index_i[4]` through seven hold delay cells to a shift RAM write address register | -0.1727 ns from a shift RAM read register to `shift_rd_data_o[15]` | +2.1687 ns, +1.5769 ns | 2.151 ns, 1.153 ns |
+| dj_out | shipped | 9fa4e83, RTL of c2fefcd, repaired against the routed figure of the c2fefcd run | finished in 90 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.6642 ns | -0.1154 ns from the output beat register to `m_out_o[167]` | +1.3761 ns, +0.3306 ns | 1.884 ns, 0.935 ns |
+| dj_llrin | 16 lanes | c2fefcd, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 199 min in detailed routing (2 router violations after 39 iterations), no result. After the repair that follows global routing (estimated wiring): setup +0.176 ns, hold -0.100 ns | | | | |
 | dj_enc | 8 lanes | c2fefcd, dense-row read request from flops | finished in 172 min: 27,706 cells, routed, 6 router violations, FAIL | -0.0888 ns from `s_enc_i[1]` to the intake word register | -0.0193 ns from the release register to `release_code_o[1]` | +0.5557 ns, +0.5437 ns | 1.631 ns, 0.740 ns |
 | dj_part | 4 lanes | c2fefcd, stage X flag and offset copied per block row | finished in 102 min: 19,149 cells, routed, no router violation, PASS | +0.3238 ns | +0.0725 ns | +0.6581 ns, +0.3930 ns | 1.297 ns, 0.600 ns |
 | dj_out | shipped | c2fefcd, hard-decision write stage on the ungated clock, hold repaired to 0.2 ns | finished in 95 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.4731 ns | -0.0443 ns from the output beat register to `m_out_o[163]` | +1.3487 ns, +0.2670 ns | 1.837 ns, 0.886 ns |
@@ -369,8 +371,9 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 ## Release 1.1
 
 Release 1.1 adds the approximate second minimum. It is not tagged yet, because
-its layout check is not met and `make synth` and `make gate` have not run on
-its RTL (see the known issues). Each release check with its figure on commit
+`make synth` and `make gate` have not run on its RTL and dj_llrin has no
+finished layout run on it, and its layout check is not met for dj_out, dj_enc
+and dj_codetab_ram (see the known issues). Each release check with its figure on commit
 c2fefcd:
 
 | Check | Result | Make target |
@@ -383,39 +386,34 @@ c2fefcd:
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
 | CI | 262 checks passed, none failed, 28 min 3 s on 8 cores | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
-| make pnr | not met, see the layout table and the known issues | `make pnr` |
+| make pnr | not met: dj_part (4 lanes) and the seven units whose RTL is unchanged pass, dj_out, dj_enc (8 lanes) and dj_codetab_ram fail, dj_llrin (16 lanes) has no finished run | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
 
 ## Known issues
 
 - Release 1.1 (the approximate second minimum) is built and tested but not
-  tagged, because its layout check is not met (dj_out, dj_codetab_ram, dj_enc,
-  dj_llrin and dj_part have no finished run on the present RTL, and the last
-  finished runs of dj_out and dj_codetab_ram failed) and `make synth` and
-  `make gate` have not run on the present RTL.
+  tagged, because `make synth` and `make gate` have not run on the present RTL
+  and dj_llrin has no finished layout run on it. Its layout check is not met
+  for dj_out, dj_enc and dj_codetab_ram.
 - `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
-  dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq and the flop unit
-  dj_codetab pass against their own routed figures. dj_out, with the admission capture register, finished one run and misses
-  setup by 0.7103 ns from its hard-decision write input `hd_col_i` to a macro
-  address and hold by 0.0408 ns at `m_out_o`. Its routed clock reached the
-  macros 2.047 ns after the clock pin, against the 1.709 ns of its earlier run,
-  which the input budgets count from. The admission input is off the list of
-  failing paths. The RAM
-  unit dj_codetab_ram finished one run and misses setup by 0.9758 ns from its
-  `dense_rd_en_i` input to a dense-row macro address and hold by 0.1905 ns at
-  its generator read port, where its clock arrives 2.127 ns after the clock
-  pin. The dense-row read request leaves logic in dj_enc, so a request register
-  on the encoder side or at the RAM unit's edge is the next change. The runs of
-  dj_enc (8 lanes), dj_llrin (16 lanes, with the gearbox decided a cycle ahead)
-  and dj_part (4 lanes, with the per-row copies) were stopped in detailed
-  routing to leave the machine to CI, so these three units have no result on
-  the present RTL. After the repair that follows global routing, dj_llrin
-  estimated +0.18 ns of setup slack against -0.934 ns for the earlier RTL at the
-  same step, dj_enc +0.01 ns and dj_part -0.07 ns. dj_jobq is repaired to
-  0.1 ns of hold instead of the shared 0.2 ns, because repair to 0.2 ns stops
-  the flow at its buffer limit on the hold loops of its queue entries. The dj_codetab_ram row was run before its shift value was
-  cut to the shift width, which leaves the shipped netlist as it was, because
-  the shift width and the circulant-size field are both 7 bits at 80 lanes.
+  dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq, the flop unit
+  dj_codetab and dj_part (4 lanes) pass against their own routed figures.
+  dj_codetab_ram fails after its two finished runs as the RAM unit, at best
+  setup -0.9758 ns (run of 2704e66) and hold -0.1727 ns (run of c2fefcd). Its
+  input ports reach the macro address and data pins through logic, the hold
+  repair pads them for the macros' hold time, and the padded paths miss setup.
+  Registering the read requests and the write index at its edge is the next
+  change. dj_out fails after two finished runs with the write stage, at best
+  setup +0.4731 ns and hold -0.0443 ns at `m_out_o` (run of c2fefcd). The hold
+  repair left `m_out_o` short even against the figure it repaired to, by
+  0.1343 ns and then 0.0664 ns. dj_enc (8 lanes) fails its one finished run on
+  the present RTL by 0.0888 ns of setup at its stream intake and 0.0193 ns of
+  hold at `release_code_o`, with 6 router violations, where its run on 05919cd
+  passed. dj_llrin (16 lanes) has no finished run on the present RTL, because
+  its run was still in detailed routing with 2 router violations when it was
+  stopped. dj_jobq is repaired to 0.1 ns of hold instead of the shared 0.2 ns,
+  because repair to 0.2 ns stops the flow at its buffer limit on the hold loops
+  of its queue entries.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
