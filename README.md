@@ -303,8 +303,8 @@ the unit's row.
 | dj_out | shipped | c2fefcd, hard-decision write stage on the ungated clock, hold repaired to 0.2 ns | finished in 95 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.4731 ns | -0.0443 ns from the output beat register to `m_out_o[163]` | +1.3487 ns, +0.2670 ns | 1.837 ns, 0.886 ns |
 
 The rows from commit d5af58b on are runs of the present RTL of their unit,
-except those of dj_out, dj_enc and dj_codetab_ram, whose RTL or port classes
-changed later. On it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
+except the dj_out, dj_enc and dj_codetab_ram rows before commit c2fefcd,
+whose RTL or port classes changed later. On it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
 dj_codetab pass, and dj_sched and dj_jobq pass from their runs with the
 approximate second minimum, whose RTL is unchanged. dj_regs needed its clock pin
 placed alone, like the exchange units, after its first run left one spacing
