@@ -1163,15 +1163,16 @@ margin is not known until a layout of dj_out with the write stage finishes.
 
 A unit passes when every net is routed, the detailed router reports no
 violation, and the extracted netlist, timed against the unit's own routed clock
-tree as described under Port budgets, has no negative setup or recovery slack at
-the slow corner (1.08 V, 125 °C) and no negative hold or removal slack at the
-fast corner (1.32 V, -40 °C). The reset reaches every flop of a unit by one
+tree as described under Port budgets, has no negative setup, hold, recovery or
+removal slack at either the slow corner (1.08 V, 125 °C) or the fast corner
+(1.32 V, -40 °C). A check that is missing or times no endpoint at either corner
+fails the run. The reset reaches every flop of a unit by one
 unbuffered net until placement repair builds its tree, so the reset port and
 every asynchronous reset pin are false paths through placement. The flow
 drops both exceptions before clock tree synthesis, so the timing repair of
 that step and of every later one sees recovery and removal. The report of each run lists
-the worst recovery and removal slack with the number of endpoints checked, and
-a run without a recovery or removal check fails.
+the worst slack of every check at each corner with the number of endpoints
+checked.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -1208,7 +1209,12 @@ keeps. The timing reports show it in the line ``clock network delay`` below
 required time of a path to an output. One source latency applies at both
 corners, so the slow figure is set, and every minimum delay is moved by the
 difference between the slow and the fast figure, which references hold to the
-fast tree. A reduced build has a tree of its own, so its figure is kept apart
+fast tree. At the slow corner the same minimum delays place the hold split at
+the fast figure rather than the slow one. A receiver's inputs then carry that
+difference as extra hold (up to 1.1 ns in dj_llrin), and a sender's outputs are
+released from it by the same amount, so sender and receiver still meet at one
+point. The constraint file has one mode for both corners, so the split cannot
+follow each corner's own figure. A reduced build has a tree of its own, so its figure is kept apart
 and named by its build. The constraint file stops the flow on a unit without a
 figure.
 
@@ -1233,21 +1239,21 @@ routed figure is copied into the table before the next run of the unit, so
 that the repair steps of that run work against nearly the figure its result
 is timed against.
 
-========================= ====================================================
-Report                    Contents
-========================= ====================================================
-``6_corners.rpt``         Worst slack and number of timed endpoints per check
-                          and corner against the routed figure, which decide
-                          the run
-``6_corners_sdc.rpt``     The same against the figure of the constraint file,
-                          for information
-``6_routed_latency.rpt``  Routed figure at the slow and at the fast corner
-``6_clock_latency.rpt``   Latency of the routed tree per corner and edge
-``6_setup_slow.rpt``      Failing setup paths at the slow corner
-``6_hold_fast.rpt``       Failing hold paths at the fast corner
-``6_recovery_slow.rpt``   Worst recovery paths at the slow corner
-``6_removal_fast.rpt``    Worst removal paths at the fast corner
-========================= ====================================================
+============================ ====================================================
+Report                       Contents
+============================ ====================================================
+``6_corners.rpt``            Worst slack and number of timed endpoints per check
+                             and corner against the routed figure, which decide
+                             the run
+``6_corners_sdc.rpt``        The same against the figure of the constraint file,
+                             for information
+``6_routed_latency.rpt``     Routed figure at the slow and at the fast corner
+``6_clock_latency.rpt``      Latency of the routed tree per corner and edge
+``6_setup_<corner>.rpt``     Failing setup paths at that corner
+``6_hold_<corner>.rpt``      Failing hold paths at that corner
+``6_recovery_<corner>.rpt``  Worst recovery paths at that corner
+``6_removal_<corner>.rpt``   Worst removal paths at that corner
+============================ ====================================================
 
 The path reports are taken against the routed figure as well. No hook of the
 flow adds a signal net or a cell, so every buffer of a layout comes from the

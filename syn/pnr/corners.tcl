@@ -60,12 +60,14 @@ close $channel
 apply_budgets $pnr_dir $routed_slow $routed_fast
 write_corners 6_corners.rpt
 
-# failing paths in full, for the timing cases
-report_checks -path_delay max -corner slow -slack_max 0 -group_path_count 20 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_setup_slow.rpt
-report_checks -path_delay min -corner fast -slack_max 0 -group_path_count 20 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_hold_fast.rpt
-report_checks -path_delay max -corner slow -path_group asynchronous -group_path_count 5 \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_recovery_slow.rpt
-report_checks -path_delay min -corner fast -path_group asynchronous -group_path_count 5 \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_removal_fast.rpt
+# failing paths in full per check and corner, and the worst reset paths
+foreach corner {slow fast} {
+  report_checks -path_delay max -corner $corner -slack_max 0 -group_path_count 20 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -slack_max 0 -group_path_count 20 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_hold_$corner.rpt
+  report_checks -path_delay max -corner $corner -path_group asynchronous -group_path_count 5 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_recovery_$corner.rpt
+  report_checks -path_delay min -corner $corner -path_group asynchronous -group_path_count 5 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 > $::env(REPORTS_DIR)/6_removal_$corner.rpt
+}

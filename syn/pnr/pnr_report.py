@@ -4,14 +4,9 @@ import os
 import re
 import sys
 
-# checks written by corners.tcl, each with the corner it must pass at
-REQUIRED = (
-    ("setup", "slow"),
-    ("hold", "fast"),
-    ("recovery", "slow"),
-    ("removal", "fast"),
-)
-REPORTED = REQUIRED + (("setup", "fast"), ("hold", "slow"))
+# checks written by corners.tcl, every one required at both corners
+REQUIRED = tuple((check, corner) for check in ("setup", "hold", "recovery", "removal")
+                 for corner in ("slow", "fast"))
 
 CORNER_LINE = re.compile(
     r"(setup|hold|recovery|removal) (slow|fast) (-?[0-9]+\.[0-9]+) ([0-9]+) (\S+) (\S+)")
@@ -47,7 +42,7 @@ def read_corners(path, problems):
         if (check, corner) in checks:
             problems.append(f"{check} at the {corner} corner reported twice in {name}")
         checks[(check, corner)] = (float(slack), int(count), start, end, slack.startswith("-"))
-    for key in REPORTED:
+    for key in REQUIRED:
         if key not in checks:
             problems.append(f"no {key[0]} line for the {key[1]} corner in {name}")
     return checks
@@ -148,21 +143,17 @@ def main():
 
     size = "shipped" if args.cfg == "full" else f"reduced {args.cfg}"
     verdict = "FAIL" if problems else "PASS"
-    print(f"CHECK pnr-{args.unit} {verdict} (routed {routed}, DRC {shown(drc)}, "
-          f"setup slow {slack_of(('setup', 'slow'))}, hold fast {slack_of(('hold', 'fast'))})")
+    slacks = ", ".join(f"{check} {corner} {slack_of((check, corner))}" for check, corner in REQUIRED)
+    print(f"CHECK pnr-{args.unit} {verdict} (routed {routed}, DRC {shown(drc)}, {slacks})")
     print(f"pnr {args.unit}: {size}, {shown(cells)} cells, {shown(macros)} macros, "
-          f"routed {routed}, DRC {shown(drc)}, setup slow {slack_of(('setup', 'slow'))}, "
-          f"hold fast {slack_of(('hold', 'fast'))}, recovery slow "
-          f"{slack_of(('recovery', 'slow'))}, removal fast {slack_of(('removal', 'fast'))}, "
-          f"setup fast {slack_of(('setup', 'fast'))}, hold slow {slack_of(('hold', 'slow'))}, "
-          f"{verdict}, {args.minutes} min")
+          f"routed {routed}, DRC {shown(drc)}, {slacks}, {verdict}, {args.minutes} min")
     if latency is None:
         routed_latency = "missing"
     else:
         routed_latency = f"{latency[0]} ns slow, {latency[1]} ns fast"
     print(f"pnr {args.unit}: routed latency {routed_latency}, against the constraint file "
-          f"figure setup slow {slack_of(('setup', 'slow'), sdc_checks)}, "
-          f"hold fast {slack_of(('hold', 'fast'), sdc_checks)}")
+          f"figure " + ", ".join(f"{check} {corner} {slack_of((check, corner), sdc_checks)}"
+                                 for check, corner in REQUIRED[:4]))
     for problem in problems:
         print(f"pnr {args.unit}: {problem}")
     return 1 if problems else 0
