@@ -273,14 +273,25 @@ leaves the register unchanged. The interrupt is a level. In every cycle
 ``irq_o`` equals ``|(IRQ_STATUS & IRQ_EN)`` of the cycle before, so it agrees
 with an IRQ_STATUS read in the cycle after that read's AR transfer, and it
 falls when its sources are cleared. Statistics counters are 32 bits wide and
-saturate at their maximum.
+saturate at their maximum. A job is counted in them for reads whose AR transfer
+comes two or more cycles after its last output beat. ``STATUS`` reads idle for a
+read whose AR transfer comes three or more cycles after the last output beat of
+the last job, when no job has been pushed since.
 
 The port takes one write at a time. The AW and W transfers of a write are
 accepted no earlier than the cycle after the write response of the previous
 write has been transferred. Writes take effect in the order their AW and W
 transfers are accepted, except that a commit takes effect at its write
 response, see `Banks, commit and busy`_. A read that follows the write response
-of a write sees its effect.
+of a write sees its effect. A push or a pop is checked in the cycle after the
+later of its AW and W transfers, against the counts that a ``Q_STATUS`` read
+whose AR transfer is in that cycle returns.
+
+RVALID is high in the cycle after the AR transfer, and in the third cycle after
+it for a statistics counter. A write response is valid at most 2 cycles after
+the later of the AW and W transfers, 4 for ``TAB_DATA`` and 5 for
+``TAB_COMMIT``. A generator or dense-row write is the exception, and its bound
+is given under `Encoder streams`_.
 
 Descriptors and jobs
 --------------------
@@ -318,8 +329,10 @@ which is the exact check node while bit 16 of index 4 is clear, so such
 software decodes as before.
 
 Jobs take LLR frames from the LLR stream in push order, one frame per job. A
-reject job takes its frame and drops it. Results leave the decoded stream in
-push order, and completion entries are posted in the same order.
+job, reject or not, leaves the submission queue when the first beat of its LLR
+frame is transferred. A reject job takes its frame and drops it. Results leave
+the decoded stream in push order, and completion entries are posted in the same
+order.
 
 LLR stream
 ----------
@@ -350,9 +363,10 @@ Decoded stream
 A decoded job leaves as ``ceil(Kout / 128)`` beats. Information bit ``n``, in
 information order, is TDATA bit ``n mod 128`` of beat ``n div 128``. Bits past
 ``Kout`` in the last beat are zero, and TLAST marks the last beat. A reject job
-leaves as one beat of zero data with TLAST, and its frame gets no length check,
-so ``iters``, ``pass``, ``short``, ``long`` and ``flips`` are all 0. TUSER
-carries the job's status on every beat of the job.
+leaves as one beat of zero data with TLAST after its frame's last beat has been
+transferred. Its frame gets no length check, so ``iters``, ``pass``, ``short``,
+``long`` and ``flips`` are all 0. TUSER carries the job's status on every beat
+of the job.
 
 ====== ============ ===============================================================
 Bits   Field        Meaning
@@ -378,9 +392,9 @@ Completion queue
 
 An entry holds the same 48 bits as TUSER. ``CQ_HEAD0`` and ``CQ_HEAD1`` show
 the head entry, and read zero while the queue is empty. A write to ``CQ_POP``
-removes the head. A pop of an empty queue is answered with SLVERR, sets
-ERR_STATUS bit 6 and changes nothing. A pop and a post in the same cycle both
-take effect.
+removes the head. A pop checked while the queue is empty is answered with
+SLVERR, sets ERR_STATUS bit 6 and changes nothing. Otherwise a pop and a post
+in the same cycle both take effect.
 
 Encoder streams
 ---------------
@@ -431,17 +445,19 @@ A host write to the generator or dense-row region of any slot waits while the
 encoder reads those RAMs for a codeword. From the third cycle after both its
 AW and W transfers have been accepted, the encoder starts no new codeword until
 the write is stored, so its write response is valid at most ``max(Z + 6, 18)``
-cycles after those transfers, with ``Z`` of the last codeword the encoder
-started. Where codes with ``Kb = 1`` are streamed, which only a build of two
-partitions accepts, the bound is ``max(Z + 16, 18)``.
+cycles after those transfers. ``Z`` is the largest circulant size of the
+codewords whose start beat is transferred before the later of those transfers
+and whose first output beat has not been transferred by then. Where codes with
+``Kb = 1`` are streamed, which only a build of two partitions accepts, the bound
+is ``max(Z + 16, 18)``.
 
 The encoded codeword ``c`` is fixed by the table. Let ``u`` be the information
 bits. The circulant part gives parity bit ``l`` of parity block column ``m`` as
 the XOR over information bits ``u(j,t)`` (lane ``t`` of block column ``j``) of
 ``u(j,t)·g(j,m)[(l - t) mod Z]``, with shortened bits as zero. Call this ``c0``.
 Then for every listed position ``f`` whose value in ``c0`` differs from the
-user's bit for it, dense row ``f`` is added. So ``c`` equals ``u`` on every
-information position, and H·c = 0 when the table holds a correct generator.
+user's bit for it, dense row ``f`` is added. When the table holds a correct
+generator, ``c`` equals ``u`` on every information position and H·c = 0.
 
 Decoding rules
 --------------
@@ -577,14 +593,17 @@ Case                                            Outcome
 =============================================== ============================================================
 read and write of one register in one cycle     the read returns the value before the write
 push while the decoder takes the queue head     both take effect, the full check uses the count before
-                                                the cycle
-completion pop on an empty queue                SLVERR, ERR_STATUS bit 6, nothing changes
+                                                the push is checked
+completion pop checked while the queue is empty SLVERR, ERR_STATUS bit 6, nothing changes, also while an
+                                                entry is posted
 completion pop while an entry is posted         both take effect
 table write to a slot while it is committed     cannot meet: register writes take effect one at a time
                                                 in acceptance order
 commit while jobs are bound to the slot         accepted, bound jobs keep their bank
 second commit before the old bank drains        accepted, the old bank becomes active again
-statistics increment in the cycle of a clear    the clear wins, the increment is lost
+statistics clear near a job's last output beat  a clear whose later AW or W transfer is in the cycle of
+                                                that beat or later drops the job from every counter, an
+                                                earlier one keeps it
 host table write while the encoder reads        the write waits for the gap between two codewords, and its
                                                 response comes after it is written
 error event in the cycle its bit is cleared     the bit stays set
@@ -612,6 +631,11 @@ Bit   Name           Case                                      Action
 10    ENC_STRAY      encoder beat with no codeword open and    beat dropped
                      TUSER start 0
 ===== ============== ========================================= ================================================
+
+Each stream error bit (2, 3, 7, 8 and 10) is set in the cycle after the beat
+that causes it, so a read whose AR transfer comes two or more cycles after that
+beat sees it. For bit 2 this is the TLAST beat of a short frame or beat
+``ceil(T / 64)`` of a long one, and for bit 8 the start beat.
 
 A decoded frame whose syndrome is not zero at its limit is not an error. It is
 delivered with ``pass = 0`` and counted in ``STAT_FAILS``.
@@ -653,8 +677,8 @@ decodable jobs whose LLR frames end before that first output beat, which
 includes every job that can be admitted before the decode result. This is the
 fixed pipeline latency bound that every job is tested against.
 
-In steady state with no backpressure and 8 iterations per job without early
-termination, with either check node, the block decodes one 2,048-bit frame
-(Z = 64, Nb = 32, Mb = 6) per 72 cycles or fewer and one 5,256-bit frame
-(Z = 73, Nb = 72, Mb = 6) per 160 cycles or fewer, measured between output
-frames after the first four.
+In the shipped build, in steady state with no backpressure and 8 iterations
+per job without early termination, with either check node, the block decodes
+one 2,048-bit frame (Z = 64, Nb = 32, Mb = 6) per 72 cycles or fewer and one
+5,256-bit frame (Z = 73, Nb = 72, Mb = 6) per 160 cycles or fewer, measured
+between output frames after the first four.
