@@ -1266,29 +1266,23 @@ The constraint file holds the figures below. A figure from the clock tree step
 ============== ======== ============= ============= ===========================
 Unit           Build    Latency, slow Latency, fast Taken from
 ============== ======== ============= ============= ===========================
-dj_regs        shipped  0.586 ns      0.261 ns      routed tree, run of 06ef828
-dj_codetab     shipped  0.762 ns      0.362 ns      routed tree, run of d2f7144
-dj_codetab_ram shipped  2.151 ns      1.153 ns      routed tree, run of c2fefcd
-dj_jobq        shipped  0.663 ns      0.300 ns      routed tree, run of 962ddac
+dj_regs        shipped  0.590 ns      0.261 ns      routed tree, run of 9300af3
+dj_codetab     shipped  0.780 ns      0.389 ns      routed tree, run of 9300af3
+dj_codetab_ram shipped  2.087 ns      1.130 ns      routed tree, run of 9300af3
+dj_jobq        shipped  0.656 ns      0.297 ns      routed tree, run of 9300af3
 dj_stats       shipped  0.593 ns      0.281 ns      routed tree, run of d5af58b
-dj_out         shipped  1.884 ns      0.935 ns      routed tree, run of 9fa4e83
-dj_synd        shipped  0.848 ns      0.387 ns      routed tree, run of d5af58b
-dj_sched       shipped  0.403 ns      0.182 ns      routed tree, run of 82a7e95
-dj_part        4 lanes  1.297 ns      0.600 ns      routed tree, run of c2fefcd
+dj_out         shipped  2.001 ns      0.923 ns      routed tree, run of 9300af3
+dj_synd        shipped  0.827 ns      0.381 ns      routed tree, run of 9300af3
+dj_sched       shipped  0.408 ns      0.187 ns      routed tree, run of 9300af3
+dj_part        4 lanes  1.227 ns      0.556 ns      routed tree, run of 9300af3
 dj_mexch       8 lanes  1.075 ns      0.487 ns      routed tree, run of d5af58b
 dj_enc         8 lanes  1.631 ns      0.740 ns      routed tree, run of c2fefcd
 dj_llrin       16 lanes 2.441 ns      1.318 ns      routed tree, run of f6aeb4d
 ============== ======== ============= ============= ===========================
 
-Every figure is the routed tree of a finished run, named by the commit that
-run read. For dj_jobq, dj_sched and the 4-lane dj_part this is not the unit's
-last finished run. Their later runs with the approximate second minimum routed
-to 0.656 ns and 0.297 ns, 0.408 ns and 0.187 ns, and 1.153 ns and 0.549 ns.
-Those figures have not been copied into the constraint file. The figures of
-dj_out, dj_enc and dj_codetab_ram come from runs before the hard-decision write
-stage of dj_out and the registered dense-row read request of dj_enc_core. The
-README, section Measured results, lists no finished run of these units with
-either change.
+Every figure is the routed tree of the unit's last finished run, named by the
+commit that run read. The dj_llrin figure comes from its RTL before the
+gearbox stage, because no later run of dj_llrin has finished.
 
 A net takes the deadline of its sender's class, which follows from the logic
 after the sender's flops in synthesis.

@@ -15,15 +15,15 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # where the unit has no such run. The final report times every run against its own routed
 # tree as well.
 set latencies {
-  dj_regs    {0.586 0.261}
-  dj_codetab {0.762 0.362}
-  dj_codetab_ram {2.151 1.153}
-  dj_jobq    {0.663 0.300}
+  dj_regs    {0.590 0.261}
+  dj_codetab {0.780 0.389}
+  dj_codetab_ram {2.087 1.130}
+  dj_jobq    {0.656 0.297}
   dj_stats   {0.593 0.281}
-  dj_out     {1.884 0.935}
-  dj_synd    {0.848 0.387}
-  dj_sched   {0.403 0.182}
-  dj_part:DJ_CFG_L4   {1.297 0.600}
+  dj_out     {2.001 0.923}
+  dj_synd    {0.827 0.381}
+  dj_sched   {0.408 0.187}
+  dj_part:DJ_CFG_L4   {1.227 0.556}
   dj_mexch:DJ_CFG_L8  {1.075 0.487}
   dj_enc:DJ_CFG_L8    {1.631 0.740}
   dj_llrin:DJ_CFG_L16 {2.441 1.318}

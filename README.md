@@ -115,7 +115,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 28 min 3 s on commit c2fefcd, clean clone, empty HOME, with no other build, simulation or layout on the machine (262 checks passed, none failed): lint and the builds 11 min 54 s, elab 36 s, test 3 min 1 s, coverage 3 min 16 s, formal 5 min 17 s (317 s of it the dj_out proof), mutants 3 min 46 s | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 39 min 45 s on commit acf3dc0, clean clone, empty HOME (262 checks passed, none failed): lint and the builds 17 min 40 s, elab 55 s, test 3 min 47 s, coverage 4 min 6 s, formal 8 min 21 s (500 s of it the dj_out proof), mutants 4 min 36 s. One layout run started during the coverage stage, so formal and mutants ran beside it. Later commits change only the documents and the layout flow, which CI does not read | `.ci/run` |
 | CI wall time on 2 cores | at most 100 minutes | 77 min 40 s on commit 97dc580 (259 checks passed, 1 failed: Verilator lint of z64 on an unused bit of the code table's shift value, mended in f70fb1d), on cores 0 and 1 of a machine whose other six cores ran six layout runs; lint and the builds took 43 min 11 s, elab 1 min 22 s, test 8 min 39 s, coverage 10 min 34 s, formal 5 min 10 s, mutants 8 min 22 s | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
@@ -238,112 +238,55 @@ previous finished run, or from the estimate of the clock tree step where the
 unit has none. The final report times the routed design a second time with the
 figure of its own routed tree, and that timing is the result. The timing
 against the constraint file's figure is kept in the report for information.
+The minimum delays reference hold to the fast-corner figure at both corners
+(microarchitecture, section Port budgets).
 The flow's hooks set options and place macros and pins, and none builds a net.
 The macros of dj_codetab_ram, dj_llrin and dj_out are placed in fixed columns,
 and the clock pin of dj_sched, dj_synd, dj_jobq, dj_mexch and dj_regs is placed
 alone,
 because the router left spacing violations between the clock net and the data
-pins beside it. dj_part and dj_mexch pass without the clock chains that were
-inserted ahead of their port flops in earlier attempts.
+pins beside it.
 
 The rows below come from runs of `make pnr` (one unit each, through
-`syn/pnr/pnr.sh`), up to six at once on an 8-core machine that also ran test
-builds. The commit named holds the RTL and the constraints the unit read; a
-row stands for the present tree where the unit's RTL and constraints are
-unchanged since that commit, except where the row says otherwise. Runs that
-could not finish before the CI check were stopped, and a stopped run has no
-result; its stage and its figures after the repair that follows global routing
-(estimated wiring) are given only to show how far it came. Setup and recovery
-are the worst slack at the slow corner, hold and removal the worst at the fast
-corner, all against the unit's own routed figure. Apart from dj_jobq, each run
-repaired against the figure the constraint file held before it (the estimate of
-the clock tree step, or an earlier routed tree for dj_out, dj_part and
-dj_mexch), and the constraint file now holds the routed figure of the run in
-the unit's row.
+`syn/pnr/pnr.sh`) on commit 9300af3, whose RTL and constraints are those of the
+present tree, up to six at once on an 8-core machine. A unit passes only with
+every net routed, no router violation and no negative setup, hold, recovery or
+removal slack at either corner, all against the unit's own routed figure. Each
+run repaired against the figure the constraint file held before it, the routed
+figure of the unit's previous run, and the constraint file now holds the routed
+figure of each row. dj_enc (8 lanes) and dj_stats were still in detailed
+routing when the runs had to end and were stopped, so they have no result on
+this tree, and dj_mexch (8 lanes) and dj_llrin (16 lanes) were not run in the
+time left. These four units
+keep the figures of earlier runs in the constraint file, whose slow-corner hold
+and fast-corner setup were not recorded.
 
-| Unit | Size | Commit | Result | Setup, slow | Hold, fast | Recovery, removal | Routed figure, slow and fast |
+| Unit | Size | Result | Setup, slow and fast | Hold, slow and fast | Recovery, slow and fast | Removal, slow and fast | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| dj_regs | shipped | 8e0fa40 with the final report of 82a7e95 | finished in 23 min: 793 cells, routed, no router violation, PASS | +0.0586 ns | +0.1257 ns | +3.9990 ns, +0.2436 ns | 0.605 ns, 0.277 ns |
-| dj_sched | shipped | 82a7e95 | finished in 37 min: 1,950 cells, routed, no router violation, PASS | +0.0548 ns | +0.0057 ns | +0.9215 ns, +0.3648 ns | 0.403 ns, 0.182 ns |
-| dj_stats | shipped | 82a7e95 | finished in 48 min: 5,981 cells, routed, no router violation, PASS | +0.1321 ns | +0.1347 ns | +0.4876 ns, +0.1888 ns | 0.594 ns, 0.284 ns |
-| dj_synd | shipped | 82a7e95 | finished in 107 min: 6,274 cells, routed, no router violation, PASS | +0.0123 ns | +0.1498 ns | +4.6729 ns, +0.2420 ns | 0.827 ns, 0.380 ns |
-| dj_mexch | 8 lanes | 82a7e95 | finished in 82 min: 11,509 cells, routed, no router violation, PASS | +0.2328 ns | +0.0870 ns | +5.6849 ns, +0.3459 ns | 1.044 ns, 0.475 ns |
-| dj_part | 4 lanes | 82a7e95 | finished in 154 min: 17,787 cells, routed, no router violation, PASS | +0.3553 ns | +0.0224 ns | +0.2652 ns, +0.4975 ns | 1.263 ns, 0.613 ns |
-| dj_jobq | shipped | 962ddac | finished in 30 min: 8,823 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.2925 ns | +0.1217 ns | +3.7694 ns, +0.3831 ns | 0.663 ns, 0.300 ns |
-| dj_jobq | shipped | with the approximate second minimum (this tree's dj_jobq) | finished in 31 min: 8,983 cells, routed, no router violation, PASS (hold repaired to 0.1 ns) | +0.3100 ns | +0.1242 ns | +3.2801 ns, +0.4389 ns | 0.656 ns, 0.297 ns |
-| dj_sched | shipped | with the approximate second minimum (this tree's dj_sched) | finished in 31 min: 1,932 cells, routed, no router violation, PASS | +0.0326 ns | +0.0102 ns | +0.5410 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
-| dj_part | 4 lanes | with the approximate second minimum (this tree's dj_part) | finished in 46 min: 18,840 cells, routed, no router violation, PASS | +0.2086 ns from the context register to `min2_o[64]` | +0.0757 ns | +0.6235 ns, +0.3350 ns | 1.153 ns, 0.549 ns |
-| dj_out | shipped | 8a4ef85, with the local reset stage | finished in 76 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | +0.5586 ns | -0.0083 ns from the output beat register to `m_out_o[56]` (9 endpoints, all `m_out_o`) | +1.1982 ns, +0.2077 ns | 1.667 ns, 0.811 ns |
-| dj_out | shipped | 05919cd, hold repaired to 0.4 ns | finished in 106 min: 10,553 cells, 12 macros, routed, no router violation, FAIL | -0.1596 ns from `adm_valid_i` through four hold delay cells to the order list | +0.0064 ns | +1.3433 ns, +0.4531 ns | 1.709 ns, 0.808 ns |
-| dj_enc | 8 lanes | 05919cd | finished in 182 min: 27,918 cells, routed, no router violation, PASS | +0.1153 ns | +0.1096 ns | +1.4817 ns, +0.4447 ns | 1.539 ns, 0.691 ns |
-| dj_codetab | shipped | f6aeb4d (its clock tree option `-balance_levels` is obsolete and had no effect) | finished in 246 min: 26,212 cells, 28 macros, routed, no router violation, FAIL | -0.5717 ns from the generator read register to `gen_rd_data_o[379]` | -0.1560 ns from a parameter register to `code_o[295]` | +0.4073 ns, +0.6827 ns | 2.340 ns, 1.344 ns |
-| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60 | stopped after 18 min by the global router (GRT-0183, a heap underflow in its maze router) in the repair that follows global routing, no result | | | | |
-| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab), placement density 0.60, without the repair that follows global routing | finished in 71 min: 26,577 cells, 28 macros, routed, no router violation, FAIL | -2.4239 ns from `enc_acquire_code_i[2]` to a bank reference count | -0.2197 ns from a parameter register to `code_o[1018]` | -2.3608 ns, +1.0386 ns | 2.139 ns, 1.205 ns |
-| dj_codetab | shipped | with the approximate second minimum (this tree's dj_codetab and layout configuration), placement density 0.62 | stopped after 80 min in detailed routing (9th iteration, 277 router violations), no result. After the repair that follows global routing (estimated wiring): setup -1.04 ns from a parameter register to `code_o[870]`, whose clock arrives 3.33 ns after the clock pin against the 2.340 ns of the constraint file | | | | |
-| dj_llrin | 16 lanes | f6aeb4d | finished in 188 min: 21,041 cells, 12 macros, routed, 5 router violations, FAIL | -1.8570 ns from the column need register to the gearbox register | -0.1483 ns from a RAM read register to `llr_rd_data_o[219]` | +0.2110 ns, +0.8705 ns | 2.441 ns, 1.318 ns |
-| dj_regs | shipped | d5af58b | finished in 15 min: 769 cells, routed, 1 router violation (Metal3 spacing between the clock net and `axil_req_i[9]` beside the clock pin), FAIL | +0.0801 ns | +0.1010 ns | +4.3312 ns, +0.2193 ns | 0.576 ns, 0.246 ns |
-| dj_regs | shipped | 06ef828, clock pin placed alone | finished in 15 min: 769 cells, routed, no router violation, PASS | +0.1152 ns | +0.1085 ns | +4.2967 ns, +0.2374 ns | 0.586 ns, 0.261 ns |
-| dj_stats | shipped | d5af58b | finished in 59 min: 5,981 cells, routed, no router violation, PASS | +0.6611 ns | +0.1304 ns | +0.3799 ns, +0.2883 ns | 0.593 ns, 0.281 ns |
-| dj_mexch | 8 lanes | d5af58b | finished in 75 min: 11,509 cells, routed, no router violation, PASS | +0.4570 ns | +0.1112 ns | +5.6111 ns, +0.3712 ns | 1.075 ns, 0.487 ns |
-| dj_synd | shipped | d5af58b | finished in 133 min: 6,274 cells, routed, no router violation, PASS | +0.0070 ns | +0.1590 ns | +4.6126 ns, +0.2422 ns | 0.848 ns, 0.387 ns |
-| dj_codetab (flops) | shipped | d2f7144 | finished in 103 min: 12,644 cells, routed, no router violation, PASS | +0.4575 ns | +0.1116 ns | +0.2524 ns, +0.1353 ns | 0.762 ns, 0.362 ns |
-| dj_codetab_ram | shipped | d2f7144, with routability-driven placement | stopped after 31 min in global placement, whose overflow swung between 0.50 and 0.60 for over 5,000 iterations, no result | | | | |
-| dj_codetab_ram | shipped | 2704e66 (placed for wire length and timing only) | finished in 84 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -0.9758 ns from `dense_rd_en_i` to a dense-row macro address | -0.1905 ns from the generator read register to `gen_rd_data_o[83]` | +1.4551 ns, +1.4603 ns | 2.127 ns, 1.199 ns |
-| dj_out | shipped | b622db8, admission capture register | finished in 146 min: 10,196 cells, 12 macros, routed, no router violation, FAIL | -0.7103 ns from `hd_col_i[19]` to a hard-decision macro address | -0.0408 ns from the output beat register to `m_out_o[145]` | +1.7312 ns, +0.3898 ns | 2.047 ns, 0.976 ns |
-| dj_enc | 8 lanes | d5af58b | stopped after 192 min in detailed routing (26,812 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.01 ns | | | | |
-| dj_llrin | 16 lanes | 662fbfc, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 112 min in detailed routing (15,704 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup +0.18 ns, against -0.934 ns for the earlier RTL at the same step, with 8 transitions above the library limit | | | | |
-| dj_part | 4 lanes | 2704e66, stage X flag and offset copied per block row | stopped after 70 min in detailed routing (19,851 router violations after its last finished iteration), no result. After the repair that follows global routing (estimated wiring): setup -0.07 ns | | | | |
-| dj_out | shipped | 89b59eb, hard-decision writes registered at the unit edge on the gated clock, hold repaired to 0.4 ns | stopped by the flow in the hold repair after clock tree synthesis, at its buffer limit (RSZ-0060) after 3,132 hold buffers, no result | | | | |
-| dj_out | shipped | e180920, the write stage on the ungated clock, hold repaired to 0.4 ns | stopped by the flow at the same step and limit after 3,222 hold buffers, no result | | | | |
-| dj_codetab_ram | shipped | c2fefcd, dense-row read request from flops in dj_enc | finished in 48 min: 14,092 cells, 28 macros, routed, no router violation, FAIL | -1.5611 ns from `wr_index_i[4]` through seven hold delay cells to a shift RAM write address register | -0.1727 ns from a shift RAM read register to `shift_rd_data_o[15]` | +2.1687 ns, +1.5769 ns | 2.151 ns, 1.153 ns |
-| dj_out | shipped | 9fa4e83, RTL of c2fefcd, repaired against the routed figure of the c2fefcd run | finished in 90 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.6642 ns | -0.1154 ns from the output beat register to `m_out_o[167]` | +1.3761 ns, +0.3306 ns | 1.884 ns, 0.935 ns |
-| dj_llrin | 16 lanes | c2fefcd, gearbox decided a cycle ahead and a write stage at each RAM | stopped after 199 min in detailed routing (2 router violations after 39 iterations), no result. After the repair that follows global routing (estimated wiring): setup +0.176 ns, hold -0.100 ns | | | | |
-| dj_enc | 8 lanes | c2fefcd, dense-row read request from flops | finished in 172 min: 27,706 cells, routed, 6 router violations, FAIL | -0.0888 ns from `s_enc_i[1]` to the intake word register | -0.0193 ns from the release register to `release_code_o[1]` | +0.5557 ns, +0.5437 ns | 1.631 ns, 0.740 ns |
-| dj_part | 4 lanes | c2fefcd, stage X flag and offset copied per block row | finished in 102 min: 19,149 cells, routed, no router violation, PASS | +0.3238 ns | +0.0725 ns | +0.6581 ns, +0.3930 ns | 1.297 ns, 0.600 ns |
-| dj_out | shipped | c2fefcd, hard-decision write stage on the ungated clock, hold repaired to 0.2 ns | finished in 95 min: 11,305 cells, 12 macros, routed, no router violation, FAIL | +0.4731 ns | -0.0443 ns from the output beat register to `m_out_o[163]` | +1.3487 ns, +0.2670 ns | 1.837 ns, 0.886 ns |
+| dj_part | 4 lanes | PASS: 19,149 cells, routed, no router violation, 170 min | +0.1958 ns, +1.2768 ns | +0.3496 ns, +0.0893 ns | +0.7738 ns, +3.6645 ns | +0.3739 ns, +0.3834 ns | 1.227 ns, 0.556 ns |
+| dj_regs | shipped | PASS: 769 cells, routed, no router violation, 12 min | +0.1428 ns, +0.4778 ns | +0.2311 ns, +0.0995 ns | +4.2936 ns, +5.3914 ns | +0.3391 ns, +0.2315 ns | 0.590 ns, 0.261 ns |
+| dj_codetab | shipped | PASS: 12,644 cells, routed, no router violation, 111 min | +0.3593 ns, +1.2939 ns | +0.5252 ns, +0.0928 ns | +0.5231 ns, +3.7968 ns | +0.7295 ns, +0.4422 ns | 0.780 ns, 0.389 ns |
+| dj_codetab_ram | shipped | FAIL: 14,092 cells, 28 macros, routed, no router violation, 130 min | -0.5429 ns, +1.9589 ns | -0.2352 ns, -0.1077 ns | +2.1557 ns, +3.7375 ns | +2.5115 ns, +1.4172 ns | 2.087 ns, 1.130 ns |
+| dj_jobq | shipped | PASS: 8,983 cells, routed, no router violation, 47 min | +0.3100 ns, +1.2736 ns | +0.0951 ns, +0.1242 ns | +3.2801 ns, +4.9579 ns | +0.7993 ns, +0.4389 ns | 0.656 ns, 0.297 ns |
+| dj_out | shipped | FAIL: 11,305 cells, 12 macros, routed, no router violation, 174 min | +0.2911 ns, +1.9044 ns | -0.1524 ns, -0.0531 ns | +1.5439 ns, +4.5506 ns | +1.2143 ns, +0.4331 ns | 2.001 ns, 0.923 ns |
+| dj_synd | shipped | PASS: 6,274 cells, routed, no router violation, 137 min | +0.0252 ns, +1.1906 ns | +0.2195 ns, +0.1600 ns | +4.6138 ns, +5.4077 ns | +0.2939 ns, +0.2649 ns | 0.827 ns, 0.381 ns |
+| dj_sched | shipped | PASS: 1,932 cells, routed, no router violation, 44 min | +0.0326 ns, +0.4570 ns | +0.0839 ns, +0.0102 ns | +0.5410 ns, +4.0250 ns | +0.8580 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
 
-The rows from commit d5af58b on are runs of the present RTL of their unit,
-except the dj_out, dj_enc and dj_codetab_ram rows before commit c2fefcd,
-whose RTL or port classes changed later. On it, dj_regs, dj_stats, dj_synd, dj_mexch (8 lanes) and the flop unit
-dj_codetab pass, and dj_sched and dj_jobq pass from their runs with the
-approximate second minimum, whose RTL is unchanged. dj_regs needed its clock pin
-placed alone, like the exchange units, after its first run left one spacing
-violation beside it.
-
-Three changes of this tree answer the earlier misses. The code table is split
-into the flop unit dj_codetab and the RAM unit dj_codetab_ram. dj_out captures
-its admission in an input register, so the late `adm_valid_i` no longer reaches
-the order list or carries hold delay cells. dj_llrin decides its gearbox moves
-a cycle ahead from registers and registers the column word again at each RAM.
-dj_codetab passes as a flop unit with a clock latency of 0.762 ns. dj_out no
-longer fails at its admission input, but its deeper routed tree (2.047 ns
-against 1.709 ns) leaves its hard-decision write input short of setup by
-0.7103 ns at a macro address and `m_out_o` short of hold by 0.0408 ns.
-dj_codetab_ram misses setup by 0.9758 ns from the encoder's dense-row read
-request, which leaves logic in dj_enc, to a macro address. The runs of dj_llrin,
-dj_enc and dj_part were stopped in detailed routing, so whether the gearbox
-stage clears the dj_llrin miss is known only from the estimate after global
-routing (+0.18 ns).
-
-Two later changes answer the dj_out and dj_codetab_ram misses. dj_out registers
-the hard-decision writes at its edge, on the ungated clock, so no input port
-reaches a macro pin. dj_enc_core picks the dense row one cycle ahead and sends
-the read request to dj_codetab_ram from flops. With the write stage, repair to
-0.4 ns of hold in dj_out stopped twice at the flow's buffer limit after clock
-tree synthesis, where the estimated tree is about 0.5 ns deeper than the routed
-figure its ports count from, so dj_out is repaired to the shared 0.2 ns again.
-
-On commit c2fefcd, dj_part at 4 lanes passes with the per-row copies. dj_out
-meets setup by 0.4731 ns, so the write stage cleared its input miss, and misses
-hold by 0.0443 ns at `m_out_o`. dj_enc at 8 lanes misses setup by 0.0888 ns at
-its stream intake and hold by 0.0193 ns at `release_code_o`, and leaves 6
-router violations. dj_codetab_ram misses setup by 1.5611 ns on its write index
-and hold by 0.1727 ns at its shift read port. Its input ports still reach the
-macro address and data pins through logic, the macros need about 0.37 ns of
-hold at the fast corner, and the hold repair pads those inputs with chains of
-up to seven delay cells (2,980 hold buffers after clock tree synthesis), which
-then miss setup. The dj_llrin run was still in detailed routing when the runs
-had to end.
+dj_regs, dj_codetab, dj_jobq, dj_synd, dj_sched and the 4-lane dj_part pass at
+both corners. dj_codetab_ram and dj_out fail, and both miss hold at the slow
+corner at macro pins. There the SRAM macros need 0.754 ns of hold on the
+bit-mask pins of the one-port 1,024-word macro and 0.945 ns on the data pins of
+the two-port 256-word macro, against 0.34 to 0.64 ns on address and data pins
+at the fast corner (microarchitecture, section Layout), and the repair left
+these flop-to-macro paths short. dj_codetab_ram misses setup at the slow
+corner by 0.5429 ns from `wr_region_i[2]`, which reaches a shift field register
+through eight hold delay cells, hold at the slow corner by 0.2352 ns from a
+generator write register to the bit-mask pins of a generator macro, and hold at
+the fast corner by 0.1077 ns from a dense-row read register to
+`dense_rd_data_o[244]`. dj_out meets setup and misses hold at the slow corner by
+0.1524 ns from a write-stage register to the data pins of a hard-decision macro,
+and at the fast corner by 0.0531 ns from the output beat register to
+`m_out_o[101]`.
 
 ## Release 1.0
 
@@ -371,10 +314,11 @@ hold no data corruption, no hang and no missing feature of release 1.0.
 ## Release 1.1
 
 Release 1.1 adds the approximate second minimum. It is not tagged yet, because
-`make synth` and `make gate` have not run on its RTL and dj_llrin has no
-finished layout run on it, and its layout check is not met for dj_out, dj_enc
-and dj_codetab_ram (see the known issues). Each release check with its figure on commit
-c2fefcd:
+`make synth` and `make gate` have not run on its RTL, its layout check is not
+met for dj_out and dj_codetab_ram, and dj_enc, dj_stats, dj_mexch and dj_llrin
+have no layout result at both corners (see the known issues). Each release check
+with its figure on commit c2fefcd, whose RTL is that of the present tree, except
+CI and layout, which name their commits:
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -384,43 +328,51 @@ c2fefcd:
 | coverage | 99.6 % of lines and branches, 68 of 68 cover points | `make coverage` (in `.ci/run`) |
 | formal | 8 of 8 proofs pass, all unbounded | `make formal` (in `.ci/run`) |
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
-| CI | 262 checks passed, none failed, 28 min 3 s on 8 cores | `.ci/run` |
+| CI | 262 checks passed, none failed, 39 min 45 s on 8 cores (commit acf3dc0) | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
-| make pnr | not met: dj_part (4 lanes) and the seven units whose RTL is unchanged pass, dj_out, dj_enc (8 lanes) and dj_codetab_ram fail, dj_llrin (16 lanes) has no finished run | `make pnr` |
+| make pnr | not met on commit 9300af3, at both corners: dj_regs, dj_codetab, dj_jobq, dj_synd, dj_sched and dj_part (4 lanes) pass, dj_codetab_ram and dj_out fail, dj_enc (8 lanes), dj_stats, dj_mexch (8 lanes) and dj_llrin (16 lanes) have no result | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
 
 ## Known issues
 
 - Release 1.1 (the approximate second minimum) is built and tested but not
-  tagged, because `make synth` and `make gate` have not run on the present RTL
-  and dj_llrin has no finished layout run on it. Its layout check is not met
-  for dj_out, dj_enc and dj_codetab_ram.
-- `make pnr` does not pass (layout table above). On the present RTL, dj_regs,
-  dj_stats, dj_synd, dj_mexch (8 lanes), dj_sched, dj_jobq, the flop unit
-  dj_codetab and dj_part (4 lanes) pass against their own routed figures.
-  dj_codetab_ram fails after its two finished runs as the RAM unit, at best
-  setup -0.9758 ns (run of 2704e66) and hold -0.1727 ns (run of c2fefcd). Its
-  input ports reach the macro address and data pins through logic, the hold
-  repair pads them for the macros' hold time, and the padded paths miss setup.
-  Registering the read requests and the write index at its edge is the next
-  change. dj_out fails after two finished runs with the write stage, at best
-  setup +0.4731 ns and hold -0.0443 ns at `m_out_o` (run of c2fefcd). The hold
-  repair left `m_out_o` short even against the figure it repaired to, by
-  0.1343 ns and then 0.0664 ns. dj_enc (8 lanes) fails its one finished run on
-  the present RTL by 0.0888 ns of setup at its stream intake and 0.0193 ns of
-  hold at `release_code_o`, with 6 router violations, where its run on 05919cd
-  passed. dj_llrin (16 lanes) has no finished run on the present RTL, because
-  its run was still in detailed routing with 2 router violations when it was
-  stopped. dj_jobq is repaired to 0.1 ns of hold instead of the shared 0.2 ns,
+  tagged, because `make synth` and `make gate` have not run on the present RTL,
+  its layout check is not met for dj_out and dj_codetab_ram, and four units have
+  no layout result at both corners.
+- `make pnr` does not pass (layout table above). On the present tree, dj_regs,
+  dj_codetab, dj_jobq, dj_synd, dj_sched and dj_part (4 lanes) pass at both
+  corners. dj_codetab_ram fails its third finished run as the RAM unit (setup
+  -0.5429 ns at the slow corner, hold -0.2352 ns at the slow and -0.1077 ns at
+  the fast corner), and dj_out its third finished run with the write stage (hold
+  -0.1524 ns at the slow and -0.0531 ns at the fast corner). Both miss hold at
+  the slow corner from flops to macro pins, where the SRAM macros need 0.75 to
+  0.95 ns of hold, and why the repair left those paths short has not been
+  studied. The input ports of dj_codetab_ram still reach macro pins through
+  logic, and their hold padding then misses setup. Registering its read
+  requests and write index at its edge is the next change. dj_enc (8 lanes) and
+  dj_stats have no result on the present tree, because their runs were stopped
+  in detailed routing, and dj_mexch (8 lanes) and dj_llrin (16 lanes) were not
+  run. The last finished run of dj_enc on the present RTL (commit c2fefcd)
+  missed setup at the slow corner by 0.0888 ns and hold at the fast corner by
+  0.0193 ns with 6 router violations, and dj_llrin has no finished run on the
+  present RTL. dj_jobq is repaired to 0.1 ns of hold instead of the shared 0.2 ns,
   because repair to 0.2 ns stops the flow at its buffer limit on the hold loops
   of its queue entries.
+- The constraint file has one mode for both corners, so the minimum delays
+  reference hold to the fast-corner figure at the slow corner too. A receiver's
+  inputs then carry the difference between the two figures as extra hold at the
+  slow corner (up to 1.1 ns in dj_llrin), which the flow pads for.
+- The 8-core CI run of commit acf3dc0 took 39 min 45 s, past the aim of 30
+  minutes. Its lint and build stage took 17 min 40 s with nothing else heavy on
+  the machine, against 11 min 54 s on commit c2fefcd on another 8-core machine,
+  and the cause is not known. Its formal and mutant stages ran beside one layout
+  run.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and
   16 lanes, because their runs at larger sizes did not finish in about three
   hours. No layout of the shipped sizes of these units exists.
-- The formal stage of CI lasts as long as the dj_out proof (317 s in the 8-core
-  run on commit c2fefcd, up to 405 s alone on an earlier run), which starts
-  first. The 8-core run is inside its aim by under two minutes, so a slower
-  proof or build can push it over.
+- The formal stage of CI lasts as long as the dj_out proof, which starts
+  first (317 s in the 8-core run on commit c2fefcd, 500 s in the run on commit
+  acf3dc0 beside one layout run).
 - The 2-core CI figure (77 min 40 s) was taken beside six layout runs on the
   other cores of the machine, not on an idle 2-core machine, and on commit
   97dc580, whose lint of z64 failed on one unused bit since mended. No idle
