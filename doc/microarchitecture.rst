@@ -1214,8 +1214,8 @@ the fast figure rather than the slow one. A receiver's inputs then carry that
 difference as extra hold (up to 1.1 ns in dj_llrin), and a sender's outputs are
 released from it by the same amount, so sender and receiver still meet at one
 point. The constraint file has one mode for both corners, so the split cannot
-follow each corner's own figure. A reduced build has a tree of its own, so its figure is kept apart
-and named by its build. The constraint file stops the flow on a unit without a
+follow each corner's own figure. A reduced build has a tree of its own, so its
+figure is kept apart and named by its build. The constraint file stops the flow on a unit without a
 figure.
 
 The routed tree is faster than the estimate of the clock tree step, most of

@@ -141,9 +141,13 @@ def main():
     def shown(value):
         return "missing" if value is None else str(value)
 
+    def slacks_of(keys, table=checks):
+        return ", ".join(f"{check} {corner} {slack_of((check, corner), table)}"
+                         for check, corner in keys)
+
     size = "shipped" if args.cfg == "full" else f"reduced {args.cfg}"
     verdict = "FAIL" if problems else "PASS"
-    slacks = ", ".join(f"{check} {corner} {slack_of((check, corner))}" for check, corner in REQUIRED)
+    slacks = slacks_of(REQUIRED)
     print(f"CHECK pnr-{args.unit} {verdict} (routed {routed}, DRC {shown(drc)}, {slacks})")
     print(f"pnr {args.unit}: {size}, {shown(cells)} cells, {shown(macros)} macros, "
           f"routed {routed}, DRC {shown(drc)}, {slacks}, {verdict}, {args.minutes} min")
@@ -152,8 +156,7 @@ def main():
     else:
         routed_latency = f"{latency[0]} ns slow, {latency[1]} ns fast"
     print(f"pnr {args.unit}: routed latency {routed_latency}, against the constraint file "
-          f"figure " + ", ".join(f"{check} {corner} {slack_of((check, corner), sdc_checks)}"
-                                 for check, corner in REQUIRED[:4]))
+          f"figure {slacks_of([key for key in REQUIRED if key[0] in ('setup', 'hold')], sdc_checks)}")
     for problem in problems:
         print(f"pnr {args.unit}: {problem}")
     return 1 if problems else 0
