@@ -94,6 +94,12 @@ export HOLD_SLACK_MARGIN = 0.2
 ifeq ($(PNR_UNIT),dj_jobq)
 export HOLD_SLACK_MARGIN = 0.1
 endif
+# In dj_llrin the gearbox multiplexers drive long wires to the write stages beside the two macro
+# columns, so its nets are repaired to half the slew and capacitance limits of the library.
+ifeq ($(PNR_UNIT),dj_llrin)
+export SLEW_MARGIN = 50
+export CAP_MARGIN = 50
+endif
 # dj_out keeps the shared margin, since 0.4 ns reaches the buffer limit after clock tree synthesis
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
