@@ -94,15 +94,18 @@ export HOLD_SLACK_MARGIN = 0.2
 ifeq ($(PNR_UNIT),dj_jobq)
 export HOLD_SLACK_MARGIN = 0.1
 endif
-# In dj_llrin the gearbox multiplexers drive long wires to the write stages beside the two macro
-# columns, so its nets are repaired to half the slew and capacitance limits of the library.
+# dj_out keeps the shared hold margin, since 0.4 ns reaches the buffer limit after clock tree
+# synthesis.
+
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+# The gearbox nets of dj_llrin detour around its macro pairs. Repaired to the slew and
+# capacitance limits of the library, single-drive multiplexers on them missed setup by 2.2 ns
+# after detailed routing, so its nets are repaired to half those limits.
 ifeq ($(PNR_UNIT),dj_llrin)
 export SLEW_MARGIN = 50
 export CAP_MARGIN = 50
 endif
-# dj_out keeps the shared margin, since 0.4 ns reaches the buffer limit after clock tree synthesis
-export SETUP_SLACK_MARGIN = 0.05
-export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_DIR)/reset.tcl
 # macro pairs within 300 um shorten the wire from each leaf buffer of dj_codetab_ram
 ifeq ($(PNR_UNIT),dj_codetab_ram)
