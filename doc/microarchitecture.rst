@@ -1060,7 +1060,11 @@ routing after 51 minutes (``make pnr`` on commit 8ae9478). dj_llrin is therefore
 run at 16 lanes, the fewest at which its LLR RAMs are still SRAM macros (three
 per RAM). At that size the repair passes and is kept, because without it the
 gearbox nets, which detour around the macro pairs, missed setup by 2.75 ns after
-global routing (``make pnr``).
+global routing (``make pnr``). Repaired to the slew and capacitance limits of
+the library, single-drive multiplexers on those nets still missed setup by
+2.25 ns after detailed routing (``make pnr`` on commit a145df5), so the nets of
+dj_llrin are repaired to half those limits, and its gearbox then meets setup
+(``make pnr`` on commit ebfb41c).
 
 =========== ===== ============================== ==========================================
 Unit        Lanes Last finished layout           Shipped size (whole-block synthesis)
@@ -1073,7 +1077,7 @@ dj_llrin    16    22,217 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
 
 The layout counts are standard cells after floorplanning, before any repair or
 clock tree buffer, from the last finished run of ``make pnr`` on commit c2fefcd
-(dj_enc), a145df5 (dj_mexch and dj_llrin) and 9300af3 (dj_part). The shipped sizes
+(dj_enc), a145df5 (dj_mexch), ebfb41c (dj_llrin) and 9300af3 (dj_part). The shipped sizes
 come from ``make synth`` on the tree named under Measured results in the
 README.
 
@@ -1101,7 +1105,7 @@ fill.
 Unit            Build    Macros Macro area Cells after floorplanning
 =============== ======== ====== ========== ===============================
 dj_codetab_ram  shipped  28     5.34 mm²   14,092 (commit 9300af3)
-dj_llrin        16 lanes 12     0.63 mm²   22,217 (commit a145df5)
+dj_llrin        16 lanes 12     0.63 mm²   22,217 (commit ebfb41c)
 dj_out          shipped  12     1.16 mm²   11,305 (commit 9300af3)
 =============== ======== ====== ========== ===============================
 
@@ -1277,7 +1281,7 @@ dj_sched       shipped  0.408 ns      0.187 ns      ``make pnr`` on 9300af3
 dj_part        4 lanes  1.227 ns      0.556 ns      ``make pnr`` on 9300af3
 dj_mexch       8 lanes  1.020 ns      0.456 ns      ``make pnr`` on a145df5
 dj_enc         8 lanes  1.631 ns      0.740 ns      ``make pnr`` on c2fefcd
-dj_llrin       16 lanes 1.914 ns      1.020 ns      ``make pnr`` on a145df5
+dj_llrin       16 lanes 1.765 ns      0.950 ns      ``make pnr`` on ebfb41c
 ============== ======== ============= ============= ===========================
 
 Every figure is the largest latency of the routed tree of the unit's last

@@ -225,10 +225,12 @@ routed tree, and the flow's hooks add no signal net and no cell
 (microarchitecture, section Layout).
 
 The rows below come from runs of `make pnr` (one unit each) on an 8-core
-machine, up to six at once, on commit 9300af3 and, for dj_stats, dj_mexch and
-dj_llrin, on commit a145df5. The RTL of both commits is that of the present
-tree. The dj_stats and dj_mexch runs were paused for 36 minutes while CI ran,
-and their times leave the pause out. The constraint file has since taken the
+machine, up to six at once, on commit 9300af3, on commit a145df5 for dj_stats
+and dj_mexch, and on commit ebfb41c for dj_llrin. The RTL of the three commits
+is that of the present tree, and ebfb41c repairs the nets of dj_llrin to half
+the slew and capacitance limits of the library (microarchitecture, section
+Layout). The dj_stats and dj_mexch runs were paused for 36 minutes while CI
+ran, and their times leave the pause out. The constraint file has since taken the
 routed figure of each row. A unit passes under the rule given in the
 microarchitecture, section Layout. The cell counts are standard cells after
 floorplanning, before any repair or clock tree buffer. dj_enc (8 lanes) has no
@@ -247,7 +249,7 @@ earlier run (see the known issues).
 | dj_sched | shipped | PASS: 1,932 cells, routed, no router violation, 44 min | +0.0326 ns, +0.4570 ns | +0.0839 ns, +0.0102 ns | +0.5410 ns, +4.0250 ns | +0.8580 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
 | dj_stats | shipped | PASS: 5,981 cells, routed, no router violation, 60 min | +0.6512 ns, +1.3227 ns | +0.5244 ns, +0.1061 ns | +0.4241 ns, +3.8926 ns | +0.4451 ns, +0.2846 ns | 0.582 ns, 0.275 ns |
 | dj_mexch | 8 lanes | PASS: 11,509 cells, routed, no router violation, 45 min | +0.2245 ns, +1.3914 ns | +0.2720 ns, +0.0941 ns | +5.6790 ns, +5.6983 ns | +0.3372 ns, +0.3399 ns | 1.020 ns, 0.456 ns |
-| dj_llrin | 16 lanes | FAIL: 22,217 cells, 12 macros, routed, no router violation, 178 min | -2.2488 ns, +1.5458 ns | -0.0627 ns, -0.0335 ns | +1.1407 ns, +3.4335 ns | +0.2928 ns, +0.5660 ns | 1.914 ns, 1.020 ns |
+| dj_llrin | 16 lanes | FAIL: 22,217 cells, 12 macros, routed, no router violation, 108 min | -0.1424 ns, +1.5352 ns | +0.0523 ns, -0.1163 ns | +0.4669 ns, +3.2338 ns | +0.3792 ns, +0.5256 ns | 1.765 ns, 0.950 ns |
 
 ## Release 1.0
 
@@ -287,7 +289,7 @@ is that of the present tree, except CI and layout, which name their commits:
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
 | CI | 262 checks passed, none failed, 32 min 0 s on 8 cores (commit a145df5) | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
-| make pnr | not met on commits 9300af3 and a145df5 (layout table under Measured results) | `make pnr` |
+| make pnr | not met on commits 9300af3, a145df5 and ebfb41c (layout table under Measured results) | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
 
 ## Known issues
@@ -306,13 +308,19 @@ is that of the present tree, except CI and layout, which name their commits:
   slow corner from a write-stage register to the data pins of a hard-decision
   macro, and by 0.0531 ns at the fast corner from the output beat register to
   `m_out_o[101]`. dj_llrin (16 lanes) fails setup at the slow corner by
-  2.2488 ns in its gearbox, from the register of the entries a pop takes to the
-  gearbox register. On that path three single-drive multiplexers drive about
-  0.25 pF each on long wires, with slews of 1.4 to 1.7 ns. It fails hold by
-  0.0627 ns at the slow corner from a write-stage register to the data pins of
-  an LLR macro, and by 0.0335 ns at the fast corner from a RAM read register to
-  `llr_rd_data_o[238]`. All three units miss hold at the slow corner from flops
-  to macro pins. At the slews of these paths in dj_codetab_ram and dj_out, the
+  0.1424 ns from `job_i[11]` to a register of the head job's parameters, a path
+  through the code table multiplexer that carries four hold delay cells (2.5 ns
+  at the slow corner); which corner's hold asked for them has not been
+  established. It fails hold at the fast corner by 0.1163 ns from a RAM read
+  register to `llr_rd_data_o[178]`: that register's clock arrives 0.27 ns before
+  the unit's routed figure, and the output's hold is split at that figure. With
+  the library's own slew and capacitance limits (`make pnr` on commit a145df5)
+  dj_llrin missed setup at the slow corner by 2.2488 ns in its gearbox, where
+  three single-drive multiplexers drove about 0.25 pF each with slews of 1.4 to
+  1.7 ns, and hold by 0.0627 ns at the slow corner and 0.0335 ns at the fast
+  corner. Repaired to half those limits, the gearbox meets setup.
+  dj_codetab_ram and dj_out miss hold at the slow corner from flops to macro
+  pins. At the slews of these paths in dj_codetab_ram and dj_out, the
   slow-corner libraries of the macros (1.08 V, 125 °C) ask for 0.754 ns of hold
   on the bit-mask pins of the one-port 1,024-word macro and 0.945 ns on the data
   pins of the two-port 256-word macro.
