@@ -308,12 +308,17 @@ is that of the present tree, except CI and layout, which name their commits:
   slow corner from a write-stage register to the data pins of a hard-decision
   macro, and by 0.0531 ns at the fast corner from the output beat register to
   `m_out_o[101]`. dj_llrin (16 lanes) fails setup at the slow corner by
-  0.1424 ns from `job_i[11]` to a register of the head job's parameters, a path
-  through the code table multiplexer that carries four hold delay cells (2.5 ns
-  at the slow corner); which corner's hold asked for them has not been
-  established. It fails hold at the fast corner by 0.1163 ns from a RAM read
-  register to `llr_rd_data_o[178]`: that register's clock arrives 0.27 ns before
-  the unit's routed figure, and the output's hold is split at that figure. With
+  0.1424 ns from `job_i[11]` to a register of the head job's parameters. That
+  path runs through the code table multiplexer and carries four hold delay
+  cells (2.5 ns at the slow corner), which the repair after global routing put
+  on paths from `code_i` and `job_i`. Timed in the routed layout without those
+  cells, these paths keep 0.5 ns of hold at both corners, and which check fell
+  below the repair margin during the run has not been established. dj_llrin
+  fails hold at the fast corner by 0.1163 ns from a RAM read register to
+  `llr_rd_data_o[178]`. After the repair that follows global routing, that
+  path had 0.239 ns of hold on estimated parasitics, with the register's clock
+  at 1.097 ns. In the routed tree that clock arrives at 0.683 ns, 0.27 ns
+  before the unit's routed figure, where the output's hold is split. With
   the library's own slew and capacitance limits (`make pnr` on commit a145df5)
   dj_llrin missed setup at the slow corner by 2.2488 ns in its gearbox, where
   three single-drive multiplexers drove about 0.25 pF each with slews of 1.4 to
