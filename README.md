@@ -312,11 +312,11 @@ is that of the present tree, except CI and layout, which name their commits:
   path runs through the code table multiplexer and carries four hold delay
   cells (2.5 ns at the slow corner), which the repair after global routing put
   on paths from `code_i` and `job_i`. Timed in the routed layout without those
-  cells, these paths keep 0.5 ns of hold at both corners, and which check fell
+  cells, these paths keep about 0.5 ns of hold at both corners, and which check fell
   below the repair margin during the run has not been established. dj_llrin
   fails hold at the fast corner by 0.1163 ns from a RAM read register to
   `llr_rd_data_o[178]`. After the repair that follows global routing, that
-  path had 0.239 ns of hold on estimated parasitics, with the register's clock
+  path had 0.239 ns of hold on parasitics estimated from placement, with the register's clock
   at 1.097 ns. In the routed tree that clock arrives at 0.683 ns, 0.27 ns
   before the unit's routed figure, where the output's hold is split. With
   the library's own slew and capacitance limits (`make pnr` on commit a145df5)
