@@ -1049,22 +1049,25 @@ dj_cnu, and dj_enc with dj_enc_in, dj_enc_core and dj_enc_out. The FIFO, RAM
 wrappers, clock gate and reset synchronizer are laid out inside the units that
 use them. The partition, dj_enc, dj_mexch and dj_llrin are laid out with fewer
 lanes and every other field of the build at its shipped value, because runs at
-larger sizes did not finish. In
-``make pnr`` on commit c00610d the partition at 10 lanes, dj_enc at 16, dj_mexch
-at 24 and dj_llrin at the shipped size were still in detailed routing after 100
-minutes, with tens of thousands of violations left. At 20 and 24 lanes dj_llrin
-stops the global router of the installed OpenROAD with a heap underflow
-(GRT-0183) while it reroutes the macro read data nets in the repair that follows
-global routing. Without that repair the 24-lane dj_llrin was still in detailed
-routing after 51 minutes (``make pnr`` on commit 8ae9478). dj_llrin is therefore
-run at 16 lanes, the fewest at which its LLR RAMs are still SRAM macros (three
-per RAM). At that size the repair passes and is kept, because without it the
-gearbox nets, which detour around the macro pairs, missed setup by 2.75 ns after
-global routing (``make pnr``). Repaired to the slew and capacitance limits of
-the library, single-drive multiplexers on those nets still missed setup by
-2.25 ns after detailed routing (``make pnr`` on commit a145df5), so the nets of
-dj_llrin are repaired to half those limits, and its gearbox then meets setup
-(``make pnr`` on commit ebfb41c).
+larger sizes did not finish on older RTL. In ``make pnr`` on commit c00610d the
+partition at 10 lanes, dj_enc at 16, dj_mexch at 24 and dj_llrin at the shipped
+size were still in detailed routing after 100 minutes, with tens of thousands
+of violations left. At 20 and 24 lanes dj_llrin stopped the global router of
+the installed OpenROAD with a heap underflow (GRT-0183) while it rerouted the
+macro read data nets in the repair that follows global routing, and without
+that repair the 24-lane dj_llrin was still in detailed routing after 51 minutes
+(``make pnr`` on commit 8ae9478). The RTL of both commits is older than the
+present tree, and the larger sizes have not been run on the present RTL.
+
+dj_llrin is therefore run at 16 lanes, the fewest at which its LLR RAMs are
+still SRAM macros (three per RAM). At that size the repair after global routing
+is kept, because without it the gearbox nets, which detour around the macro
+pairs, missed setup by 2.75 ns after global routing (``make pnr`` on older
+RTL). Repaired to the slew and capacitance limits of the library, single-drive
+multiplexers on those nets still missed setup by 2.25 ns after detailed routing
+(``make pnr`` on commit a145df5). The nets of dj_llrin are therefore repaired to
+half those limits, and its gearbox then meets setup (``make pnr`` on commit
+ebfb41c).
 
 =========== ===== ============================== ==========================================
 Unit        Lanes Last finished layout           Shipped size (whole-block synthesis)
@@ -1077,16 +1080,16 @@ dj_llrin    16    22,217 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
 
 The layout counts are standard cells after floorplanning, before any repair or
 clock tree buffer, from the last finished run of ``make pnr`` on commit c2fefcd
-(dj_enc), a145df5 (dj_mexch), ebfb41c (dj_llrin) and 9300af3 (dj_part). The shipped sizes
-come from ``make synth`` on the tree named under Measured results in the
-README.
+(dj_enc), a145df5 (dj_mexch), ebfb41c (dj_llrin) and 9300af3 (dj_part). The
+shipped sizes come from ``make synth`` on the tree named under Measured results
+in the README.
 
 Synthesis leaves a buffer on most pass-through wires, and the flow removes every
 buffer of the netlist before placement, so that repair buffers only the nets
 that need it. Note that a RAM wrapper keeps an array of 4,096 bits or fewer in
 flops, so the reduced partition and encoder contain no SRAM macro. The macro
-floorplan is exercised by dj_codetab_ram (28 macros) and dj_out (12 macros) at the
-shipped size and by dj_llrin at 16 lanes (12 macros).
+floorplan is exercised by dj_codetab_ram (28 macros) and dj_out (12 macros) at
+the shipped size and by dj_llrin at 16 lanes (12 macros).
 
 The core is filled to 35% with a margin of 25 µm, because the core ring of the
 platform leaves its via stacks within spacing of the edge pins at the default
@@ -1172,13 +1175,14 @@ tree as described under Port budgets, has no negative setup, hold, recovery or
 removal slack at either the slow corner (1.08 V, 125 °C) or the fast corner
 (1.32 V, -40 °C for the standard cells and -55 °C for the SRAM macros). A check
 that is missing or times no endpoint at either corner fails the run. A run also
-fails when the flow exits with an error or its final report does not finish. The
-reset reaches every flop of a unit by one unbuffered net until placement repair
-builds its tree, so the reset port and every asynchronous reset pin are false
-paths through placement. The flow drops both exceptions before clock tree
-synthesis, so the timing repair of that step and of every later one sees
-recovery and removal. The report of each run lists the worst slack of every
-check at each corner with the number of endpoints checked.
+fails when the flow exits with an error, its final report does not finish, or
+any of its reports is missing or cannot be read. The reset reaches every flop of
+a unit by one unbuffered net until placement repair builds its tree, so the
+reset port and every asynchronous reset pin are false paths through placement.
+The flow drops both exceptions before clock tree synthesis, so the timing repair
+of that step and of every later one sees recovery and removal. The report of
+each run lists the worst slack of every check at each corner with the number of
+endpoints checked.
 
 Port budgets
 ~~~~~~~~~~~~

@@ -88,20 +88,18 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 export MACRO_PLACE_HALO = 30 30
 
 # repair
+# dj_out keeps the shared hold margin, since 0.4 ns reaches the buffer limit after clock tree
+# synthesis
 export HOLD_SLACK_MARGIN = 0.2
 # Every dj_jobq queue entry holds its value through a multiplexer loop that needs a hold buffer
 # of its own, and repair to 0.2 ns stops at the buffer limit (README, section Known issues).
 ifeq ($(PNR_UNIT),dj_jobq)
 export HOLD_SLACK_MARGIN = 0.1
 endif
-# dj_out keeps the shared hold margin, since 0.4 ns reaches the buffer limit after clock tree
-# synthesis.
-
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
-# The gearbox nets of dj_llrin detour around its macro pairs. Repaired to the slew and
-# capacitance limits of the library, single-drive multiplexers on them missed setup by 2.2 ns
-# after detailed routing, so its nets are repaired to half those limits.
+# half the slew and capacitance limits for the gearbox nets of dj_llrin, which detour around
+# its macro pairs (microarchitecture, section Layout)
 ifeq ($(PNR_UNIT),dj_llrin)
 export SLEW_MARGIN = 50
 export CAP_MARGIN = 50

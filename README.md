@@ -192,24 +192,24 @@ hierarchy kept before the RAM outputs were registered, the twelve rotate
 networks take 101,826 cells, dj_cnu 76,837 cells with 21,600 flops of row
 state, dj_vnu 48,558 cells and dj_agen 43,783 cells.
 
-The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`:
-32 lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block
-columns, code s4), because the shipped build and p2 are too large to build in
-Verilator here, while the gate build keeps every unit of the block in 175,645
-cells. Only the RAM and clock-gate wrappers stay behavioural, and the two RAMs
-of the gate build that map to SRAM macros run on the kit's own SRAM models.
-Tests `clean`, `random` (24 noisy frames, each compared with the model) and
-`enc_loopback` pass on the netlist and on the RTL of the gate build, and their
-port traces (every `dj_ldpc` port in every cycle) are identical on the two: 771,
-1,515 and 800 cycles. The Icarus reset check of the whole netlist from X finds
-every control output known after reset, with an AXI4-Lite access and a stream
-beat in the first cycle after reset behaving as specified. These results come
-from a run on the same earlier tree as the synthesis figures. The earlier difference in cycle counts between netlist and RTL came from
-the testbench, which drew its stimulus from the same random generator as the
-checkers bound into the RTL, so one seed gave different stimulus on the two
-(verification plan, section Gate-level checks). The target took 9 minutes
-on an 8-core machine that also ran one layout and `make synth`, with a peak of
-2.9 GB.
+The gate-level checks (`make gate`) synthesize the gate build (`DJ_CFG_GATE`: 32
+lanes, 2 partitions, 5-bit messages, at most 3 block rows and 8 block columns,
+code s4), because the shipped build and p2 are too large to build in Verilator
+here, while the gate build keeps every unit of the block in 175,645 cells. Only
+the RAM and clock-gate wrappers stay behavioural, and the two RAMs of the gate
+build that map to SRAM macros run on the kit's own SRAM models. Tests `clean`,
+`random` (24 noisy frames, each compared with the model) and `enc_loopback` pass
+on the netlist and on the RTL of the gate build, and their port traces (every
+`dj_ldpc` port in every cycle) are identical on the two: 771, 1,515 and 800
+cycles. The Icarus reset check of the whole netlist from X finds every control
+output known after reset, with an AXI4-Lite access and a stream beat in the
+first cycle after reset behaving as specified. These results come from a run on
+the same earlier tree as the synthesis figures. The earlier difference in cycle
+counts between netlist and RTL came from the testbench, which drew its stimulus
+from the same random generator as the checkers bound into the RTL, so one seed
+gave different stimulus on the two (verification plan, section Gate-level
+checks). The target took 9 minutes on an 8-core machine that also ran one layout
+and `make synth`, with a peak of 2.9 GB.
 
 Layout (`make pnr`) takes the block unit by unit, with one flow configuration
 and one constraint file at 10.417 ns (microarchitecture, section Layout).
@@ -227,15 +227,14 @@ routed tree, and the flow's hooks add no signal net and no cell
 The rows below come from runs of `make pnr` (one unit each) on an 8-core
 machine, up to six at once, on commit 9300af3, on commit a145df5 for dj_stats
 and dj_mexch, and on commit ebfb41c for dj_llrin. The RTL of the three commits
-is that of the present tree, and ebfb41c repairs the nets of dj_llrin to half
-the slew and capacitance limits of the library (microarchitecture, section
-Layout). The dj_stats and dj_mexch runs were paused for 36 minutes while CI
-ran, and their times leave the pause out. The constraint file has since taken the
-routed figure of each row. A unit passes under the rule given in the
-microarchitecture, section Layout. The cell counts are standard cells after
-floorplanning, before any repair or clock tree buffer. dj_enc (8 lanes) has no
-result on this tree, and the constraint file holds its routed figure from an
-earlier run (see the known issues).
+is that of the present tree, and so is the flow configuration of each unit on
+the commit it was run on. The dj_stats and dj_mexch runs were paused for 36
+minutes while CI ran, and their times leave the pause out. The constraint file
+has since taken the routed figure of each row. A unit passes under the rule
+given in the microarchitecture, section Layout. The cell counts are standard
+cells after floorplanning, before any repair or clock tree buffer. dj_enc (8
+lanes) has no result on this tree, and the constraint file holds its routed
+figure from an earlier run (see the known issues).
 
 | Unit | Size | Result | Setup, slow and fast | Hold, slow and fast | Recovery, slow and fast | Removal, slow and fast | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -297,59 +296,54 @@ is that of the present tree, except CI and layout, which name their commits:
 - Release 1.1 (the approximate second minimum) is built and tested but not
   tagged, because `make synth` and `make gate` have not run on the present RTL
   and `make pnr` does not pass.
-- `make pnr` does not pass (layout table above). dj_codetab_ram fails setup at
-  the slow corner and hold at both corners. It misses setup at the slow corner
-  by 0.5429 ns from `wr_region_i[2]` to a shift field register, because its
-  write port reaches those registers through logic and the eight hold delay
-  cells on that path then cost setup. It misses hold at the slow corner by
-  0.2352 ns from a generator write register to the bit-mask pins of a generator
-  macro, and at the fast corner by 0.1077 ns from a dense-row read register to
-  `dense_rd_data_o[244]`. dj_out fails hold at both corners, by 0.1524 ns at the
-  slow corner from a write-stage register to the data pins of a hard-decision
-  macro, and by 0.0531 ns at the fast corner from the output beat register to
-  `m_out_o[101]`. dj_llrin (16 lanes) fails setup at the slow corner by
-  0.1424 ns from `job_i[11]` to a register of the head job's parameters. That
-  path runs through the code table multiplexer and carries four hold delay
-  cells (2.5 ns at the slow corner), which the repair after global routing put
-  on paths from `code_i` and `job_i`. Timed in the routed layout without those
-  cells, these paths keep about 0.5 ns of hold at both corners, and which check fell
-  below the repair margin during the run has not been established. dj_llrin
-  fails hold at the fast corner by 0.1163 ns from a RAM read register to
-  `llr_rd_data_o[178]`. After the repair that follows global routing, that
-  path had 0.239 ns of hold on parasitics estimated from placement, with the register's clock
-  at 1.097 ns. In the routed tree that clock arrives at 0.683 ns, 0.27 ns
-  before the unit's routed figure, where the output's hold is split. With
-  the library's own slew and capacitance limits (`make pnr` on commit a145df5)
-  dj_llrin missed setup at the slow corner by 2.2488 ns in its gearbox, where
-  three single-drive multiplexers drove about 0.25 pF each with slews of 1.4 to
-  1.7 ns, and hold by 0.0627 ns at the slow corner and 0.0335 ns at the fast
-  corner. Repaired to half those limits, the gearbox meets setup.
-  dj_codetab_ram and dj_out miss hold at the slow corner from flops to macro
-  pins. At the slews of these paths in dj_codetab_ram and dj_out, the
-  slow-corner libraries of the macros (1.08 V, 125 °C) ask for 0.754 ns of hold
-  on the bit-mask pins of the one-port 1,024-word macro and 0.945 ns on the data
-  pins of the two-port 256-word macro.
-  The flow repairs hold over both corners after clock tree synthesis and after
-  global routing, on estimated parasitics, and signs off on the parasitics
-  extracted after detailed routing with no repair in between, so a loss larger
-  than the 0.2 ns repair margin stays. The repair also skips a delay cell where
-  the slow-corner delay of that cell would cost setup. Which of the two left
-  these paths short, and whether the loss lies in the clock or the data path,
-  has not been established. The hold tables of these pins change by at most
-  0.17 ns over the whole range of clock slew at the slow corner, so a slower
-  clock edge alone does not explain it. A wider margin on the paths between the
-  flops of dj_codetab_ram alone does not fit either. With 0.35 ns of hold
-  uncertainty between them added to the constraint file for repair only,
-  `make pnr` on commit a145df5 stopped at the buffer limit of the repair after
-  clock tree synthesis (RSZ-0060), after 3,657 hold buffers. At the start of
-  that repair the worst hold path (-1.794 ns) ran from the shift read request
-  ports to a shift macro's address pins, which these ports reach through logic. dj_enc (8 lanes) has no
-  finished run on the present tree. On commit a145df5 its detailed routing took
-  124 minutes to 2 violations, and the run was stopped after 3.5 hours in the
-  re-routes that follow the antenna repair. The last finished run of dj_enc
-  (commit c2fefcd, `make pnr`) was judged by setup and recovery at the slow
-  corner and by hold and removal at the fast corner only. It missed setup and
-  hold, by 0.0888 ns and 0.0193 ns, and left 6 router violations.
+- `make pnr` does not pass (layout table above). The misses are these:
+  - dj_codetab_ram misses setup at the slow corner by 0.5429 ns from
+    `wr_region_i[2]` to a shift field register, because its write port reaches
+    those registers through logic and the eight hold delay cells on that path
+    then cost setup. It misses hold at the slow corner by 0.2352 ns from a
+    generator write register to the bit-mask pins of a generator macro, and at
+    the fast corner by 0.1077 ns from a dense-row read register to
+    `dense_rd_data_o[244]`.
+  - dj_out misses hold at the slow corner by 0.1524 ns from a write-stage
+    register to the data pins of a hard-decision macro, and at the fast corner
+    by 0.0531 ns from the output beat register to `m_out_o[101]`.
+  - dj_llrin (16 lanes) misses setup at the slow corner by 0.1424 ns from
+    `job_i[11]` to a register of the head job's parameters. That path runs
+    through the code table multiplexer and carries four hold delay cells (2.5 ns
+    at the slow corner), which the repair after global routing put on paths
+    from `code_i` and `job_i`. Which hold check asked for them has not been
+    established. dj_llrin misses hold at the fast corner by 0.1163 ns from a
+    RAM read register to `llr_rd_data_o[178]`. The clock of that register
+    arrives 0.27 ns before the unit's routed figure, at which the output's hold
+    is split.
+  - dj_enc (8 lanes) has no finished run on the present tree. On commit
+    a145df5 its detailed routing took 124 minutes to 2 violations, and the run
+    was stopped after 3.5 hours in the re-routes that follow the antenna
+    repair. The last finished run of dj_enc (commit c2fefcd, `make pnr`) was
+    judged by setup and recovery at the slow corner and by hold and removal at
+    the fast corner only. It missed setup and hold, by 0.0888 ns and 0.0193 ns,
+    and left 6 router violations.
+
+  At the slews of the macro paths in dj_codetab_ram and dj_out, the slow-corner
+  libraries of the macros (1.08 V, 125 °C) ask for 0.754 ns of hold on the
+  bit-mask pins of the one-port 1,024-word macro and 0.945 ns on the data pins
+  of the two-port 256-word macro. The flow repairs hold over both corners after
+  clock tree synthesis and after global routing, on estimated parasitics, and
+  signs off on the parasitics extracted after detailed routing with no repair
+  in between, so a loss larger than the 0.2 ns repair margin stays. The repair
+  also skips a delay cell where the slow-corner delay of that cell would cost
+  setup. Which of the two left the macro paths short, and whether the loss lies
+  in the clock or the data path, has not been established. The hold tables of
+  these pins change by at most 0.17 ns over the whole range of clock slew at
+  the slow corner, so a slower clock edge alone does not explain it.
+
+  A wider margin on the paths between the flops of dj_codetab_ram does not fit.
+  With 0.35 ns of hold uncertainty between them added to the constraint file
+  for repair only, `make pnr` on commit a145df5 stopped at the buffer limit of
+  the repair after clock tree synthesis (RSZ-0060), after 3,657 hold buffers.
+  At the start of that repair the worst hold path (-1.794 ns) ran from the
+  shift read request ports to the address pins of a shift macro, which these
+  ports reach through logic.
 - dj_jobq is repaired to 0.1 ns of hold instead of the shared 0.2 ns. The
   library has no flop with a load enable, so each of the 32 entries of a queue
   keeps its value through a multiplexer from its own output, a loop with about
@@ -358,9 +352,8 @@ is that of the present tree, except CI and layout, which name their commits:
   routed layout). Each loop needs a buffer of its own, so repair to 0.2 ns stops
   the flow at its buffer limit (RSZ-0060) after 2,126 hold buffers.
 - The constraint file has one mode for both corners, so a receiver's inputs
-  carry extra hold at the slow corner, up to 1.1 ns in dj_out, the difference
-  of its two figures in the constraint file (microarchitecture, section Port
-  budgets).
+  carry extra hold at the slow corner, the difference of its unit's two
+  figures (microarchitecture, section Port budgets).
 - No top-level layout has been run, so the 1.0 ns wire allowance and the balance
   of the top-level clock tree within 0.1 ns at the slow and 0.05 ns at the fast
   corner are not checked. The wiring between units of the present RTL is not
@@ -375,7 +368,8 @@ is that of the present tree, except CI and layout, which name their commits:
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and 16
   lanes, because their runs at the next larger sizes tried were stopped in
   detailed routing after 100 minutes or, for dj_llrin at 20 lanes, by a fault of
-  the global router (microarchitecture, section Layout). No layout of the
+  the global router, on older RTL (microarchitecture, section Layout). The
+  larger sizes have not been run on the present RTL, and no layout of the
   shipped sizes of these units exists.
 - The formal stage of CI lasts as long as the dj_out proof, which starts
   first (363 s in the 8-core run on commit a145df5).
@@ -403,9 +397,9 @@ is that of the present tree, except CI and layout, which name their commits:
 - The decoder synthesizes to 1.42 million cells and the block to 1.58 million,
   about twice the plan's estimate of 600,000 to 800,000 for the decoder.
 - Coverage leaves a few points uncovered inside the 99 % figure (`make
-  coverage`). Verilator 5.052 never counts a branch arm that ends in `return`, so the two
-  saturating returns of the requantization in dj_llrin and an early return in
-  dj_enc_in stay counted as uncovered although they are reached.
+  coverage`). Verilator 5.052 never counts a branch arm that ends in `return`,
+  so the two saturating returns of the requantization in dj_llrin and an early
+  return in dj_enc_in stay counted as uncovered although they are reached.
 - Mutant M36 (an encoder intake ready term) is waived, because it differs only
   for a column wider than the lane count, which a commit refuses.
 - The progress watchdog does not count host reads as progress, because the
