@@ -1079,7 +1079,7 @@ dj_llrin    16    22,217 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
 =========== ===== ============================== ==========================================
 
 The layout counts are standard cells after floorplanning, before any repair or
-clock tree buffer, from the last finished run of ``make pnr`` on commit c2fefcd
+clock tree buffer, from the last finished run of ``make pnr`` on commit 0bdbbcb
 (dj_enc), a145df5 (dj_mexch), ebfb41c (dj_llrin) and 9300af3 (dj_part). The
 shipped sizes come from ``make synth`` on the tree named under Measured results
 in the README.
@@ -1119,9 +1119,9 @@ given (README, section Known issues).
 The other units contain no macro at the sizes they are laid out at. The pins may
 sit on every track of all four edges, because the exchange units have more pins
 than every second track can take (6,347 on the 24-lane dj_mexch). In dj_sched,
-dj_synd, dj_jobq, dj_regs and the 8-lane dj_mexch the router then left spacing
-violations between the clock net and the data pins beside the clock pin, so
-there the clock pin is placed first, in the middle of the bottom edge, with no
+dj_synd, dj_jobq, dj_regs and the 8-lane dj_mexch and dj_enc the router then
+left spacing violations between the clock net and the data pins beside the
+clock pin, so there the clock pin is placed first, in the middle of the bottom edge, with no
 other pin within 5 µm of it. The macros are fenced away from every edge, which
 leaves a channel of a twentieth of the core side, and at least 60 µm, between
 the pins and the nearest macro for the pin nets to reach the logic. The macro
@@ -1284,7 +1284,7 @@ dj_synd        shipped  0.827 ns      0.381 ns      ``make pnr`` on 9300af3
 dj_sched       shipped  0.408 ns      0.187 ns      ``make pnr`` on 9300af3
 dj_part        4 lanes  1.227 ns      0.556 ns      ``make pnr`` on 9300af3
 dj_mexch       8 lanes  1.020 ns      0.456 ns      ``make pnr`` on a145df5
-dj_enc         8 lanes  1.631 ns      0.740 ns      ``make pnr`` on c2fefcd
+dj_enc         8 lanes  1.710 ns      0.772 ns      ``make pnr`` on 0bdbbcb
 dj_llrin       16 lanes 1.765 ns      0.950 ns      ``make pnr`` on ebfb41c
 ============== ======== ============= ============= ===========================
 

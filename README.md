@@ -226,15 +226,14 @@ routed tree, and the flow's hooks add no signal net and no cell
 
 The rows below come from runs of `make pnr` (one unit each) on an 8-core
 machine, up to six at once, on commit 9300af3, on commit a145df5 for dj_stats
-and dj_mexch, and on commit ebfb41c for dj_llrin. The RTL of the three commits
-is that of the present tree, and so is the flow configuration of each unit on
-the commit it was run on. The dj_stats and dj_mexch runs were paused for 36
+and dj_mexch, on commit ebfb41c for dj_llrin and on commit 0bdbbcb for dj_enc.
+The RTL of the four commits is that of the present tree, and so is the flow
+configuration of each unit on the commit it was run on, except that the clock
+pin of dj_enc is now placed apart from its data pins. The dj_stats and dj_mexch runs were paused for 36
 minutes while CI ran, and their times leave the pause out. The constraint file
 has since taken the routed figure of each row. A unit passes under the rule
 given in the microarchitecture, section Layout. The cell counts are standard
-cells after floorplanning, before any repair or clock tree buffer. dj_enc (8
-lanes) has no result on this tree, and the constraint file holds its routed
-figure from an earlier run (see the known issues).
+cells after floorplanning, before any repair or clock tree buffer.
 
 | Unit | Size | Result | Setup, slow and fast | Hold, slow and fast | Recovery, slow and fast | Removal, slow and fast | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -248,6 +247,7 @@ figure from an earlier run (see the known issues).
 | dj_sched | shipped | PASS: 1,932 cells, routed, no router violation, 44 min | +0.0326 ns, +0.4570 ns | +0.0839 ns, +0.0102 ns | +0.5410 ns, +4.0250 ns | +0.8580 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
 | dj_stats | shipped | PASS: 5,981 cells, routed, no router violation, 60 min | +0.6512 ns, +1.3227 ns | +0.5244 ns, +0.1061 ns | +0.4241 ns, +3.8926 ns | +0.4451 ns, +0.2846 ns | 0.582 ns, 0.275 ns |
 | dj_mexch | 8 lanes | PASS: 11,509 cells, routed, no router violation, 45 min | +0.2245 ns, +1.3914 ns | +0.2720 ns, +0.0941 ns | +5.6790 ns, +5.6983 ns | +0.3372 ns, +0.3399 ns | 1.020 ns, 0.456 ns |
+| dj_enc | 8 lanes | FAIL: 27,706 cells, routed, 8 router violations, 127 min | -0.0825 ns, +1.9451 ns | +0.1699 ns, -0.0410 ns | +0.3585 ns, +3.2352 ns | +0.4178 ns, +0.5151 ns | 1.710 ns, 0.772 ns |
 | dj_llrin | 16 lanes | FAIL: 22,217 cells, 12 macros, routed, no router violation, 108 min | -0.1424 ns, +1.5352 ns | +0.0523 ns, -0.1163 ns | +0.4669 ns, +3.2338 ns | +0.3792 ns, +0.5256 ns | 1.765 ns, 0.950 ns |
 
 ## Release 1.0
@@ -288,7 +288,7 @@ is that of the present tree, except CI and layout, which name their commits:
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
 | CI | 262 checks passed, none failed, 32 min 0 s on 8 cores (commit a145df5) | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
-| make pnr | not met on commits 9300af3, a145df5 and ebfb41c (layout table under Measured results) | `make pnr` |
+| make pnr | not met on commits 9300af3, a145df5, ebfb41c and 0bdbbcb (layout table under Measured results) | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
 
 ## Known issues
@@ -316,13 +316,16 @@ is that of the present tree, except CI and layout, which name their commits:
     RAM read register to `llr_rd_data_o[178]`. The clock of that register
     arrives 0.27 ns before the unit's routed figure, at which the output's hold
     is split.
-  - dj_enc (8 lanes) has no finished run on the present tree. On commit
-    a145df5 its detailed routing took 124 minutes to 2 violations, and the run
-    was stopped after 3.5 hours in the re-routes that follow the antenna
-    repair. The last finished run of dj_enc (commit c2fefcd, `make pnr`) was
-    judged by setup and recovery at the slow corner and by hold and removal at
-    the fast corner only. It missed setup and hold, by 0.0888 ns and 0.0193 ns,
-    and left 6 router violations.
+  - dj_enc (8 lanes) misses setup at the slow corner by 0.0825 ns from the
+    encoder input `s_enc_i[1]` to the length error register of dj_enc_in,
+    through 7.3 ns of buffers and logic. It misses hold at the fast corner by
+    0.0410 ns from a release register to `release_code_o[0]`, whose clock
+    arrives 0.20 ns before the unit's routed figure, at which the output's hold
+    is split. The detailed router left 8 violations at two places, both Metal2
+    spacing between `clk_i` and a `code_i` pin beside it at the die edge. The
+    clock pin of dj_enc is now placed apart from its data pins as in the other
+    units with a pin on nearly every track, and no run with that placement has
+    finished.
 
   At the slews of the macro paths in dj_codetab_ram and dj_out, the slow-corner
   libraries of the macros (1.08 V, 125 °C) ask for 0.754 ns of hold on the
