@@ -1120,20 +1120,20 @@ The other units contain no macro at the sizes they are laid out at. The pins may
 sit on every track of all four edges, because the exchange units have more pins
 than every second track can take (6,347 on the 24-lane dj_mexch). In dj_sched,
 dj_synd, dj_jobq, dj_regs and the 8-lane dj_mexch and dj_enc the router then
-left spacing violations between the clock net and the data pins beside the
-clock pin, so there the clock pin is placed first, in the middle of the bottom edge, with no
-other pin within 5 µm of it. The macros are fenced away from every edge, which
-leaves a channel of a twentieth of the core side, and at least 60 µm, between
-the pins and the nearest macro for the pin nets to reach the logic. The macro
-placer does not keep the macros of dj_codetab_ram inside that fence but sets
-them against the core edges, where the pin nets can cross them only on Metal5
-and global routing congested over them. Its 28 macros are therefore placed by
-the flow in three columns in the middle of the core. The pins of a macro lie
-along one long side, so two macros are stacked with their pin sides facing a 100
-µm channel, and neighbouring pairs meet back to back. Elsewhere each macro keeps
-a halo of 30 µm. The supply pins of a macro are vertical Metal4 bars, which
-Metal5 stripes cross and join to the TopMetal1 grid, and VDDARRAY! is tied to
-VDD.
+left spacing violations between the clock net and the data pins beside the clock
+pin, so there the clock pin is placed first, in the middle of the bottom edge,
+with no other pin within 5 µm of it. The macros are fenced away from every edge,
+which leaves a channel of a twentieth of the core side, and at least 60 µm,
+between the pins and the nearest macro for the pin nets to reach the logic. The
+macro placer does not keep the macros of dj_codetab_ram inside that fence but
+sets them against the core edges, where the pin nets can cross them only on
+Metal5 and global routing congested over them. Its 28 macros are therefore
+placed by the flow in three columns in the middle of the core. The pins of a
+macro lie along one long side, so two macros are stacked with their pin sides
+facing a 100 µm channel, and neighbouring pairs meet back to back. Elsewhere
+each macro keeps a halo of 30 µm. The supply pins of a macro are vertical Metal4
+bars, which Metal5 stripes cross and join to the TopMetal1 grid, and VDDARRAY!
+is tied to VDD.
 
 The dj_out macros are placed at fixed positions rather than by the macro placer.
 The pins of a macro lie along one long edge, and the placer sets two macros with

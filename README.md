@@ -229,11 +229,12 @@ machine, up to six at once, on commit 9300af3, on commit a145df5 for dj_stats
 and dj_mexch, on commit ebfb41c for dj_llrin and on commit 0bdbbcb for dj_enc.
 The RTL of the four commits is that of the present tree, and so is the flow
 configuration of each unit on the commit it was run on, except that the clock
-pin of dj_enc is now placed apart from its data pins. The dj_stats and dj_mexch runs were paused for 36
-minutes while CI ran, and their times leave the pause out. The constraint file
-has since taken the routed figure of each row. A unit passes under the rule
-given in the microarchitecture, section Layout. The cell counts are standard
-cells after floorplanning, before any repair or clock tree buffer.
+pin of dj_enc is now placed apart from its data pins. The dj_stats and dj_mexch
+runs were paused for 36 minutes while CI ran, and their times leave the pause
+out. The constraint file has since taken the routed figure of each row. A unit
+passes under the rule given in the microarchitecture, section Layout. The cell
+counts are standard cells after floorplanning, before any repair or clock tree
+buffer.
 
 | Unit | Size | Result | Setup, slow and fast | Hold, slow and fast | Recovery, slow and fast | Removal, slow and fast | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -416,8 +417,8 @@ is that of the present tree, except CI and layout, which name their commits:
 - Design review finding R13 (hard-decision buffers filled by a partner's
   finished frames under uneven early termination) is accepted, not fixed. Test
   `r13` measures it: in its first run, on an earlier dj_out, the partner slot
-  waited 410 cycles per head frame at limit 31, and the decoded stream loses no throughput, because in-order output holds
-  those frames behind the head anyway.
+  waited 410 cycles per head frame at limit 31, and the decoded stream loses no
+  throughput, because in-order output holds those frames behind the head anyway.
 - At the shipped 80 lanes each stage X copy of the approximate flag and
   offset drives the offset adders of one block row (80 lanes), but the full-mode
   offer gate (`x_valid_i && x_full_i`) still comes from one stage X context
