@@ -1079,7 +1079,7 @@ dj_llrin    16    22,217 cells, 12 SRAM macros   33,054 cells, 52 SRAM macros
 =========== ===== ============================== ==========================================
 
 The layout counts are standard cells after floorplanning, before any repair or
-clock tree buffer, from the last finished run of ``make pnr`` on commit 0bdbbcb
+clock tree buffer, from the last finished run of ``make pnr`` on commit 8fa2e08
 (dj_enc), a145df5 (dj_mexch), ebfb41c (dj_llrin) and 9300af3 (dj_part). The
 shipped sizes come from ``make synth`` on the tree named under Measured results
 in the README.
@@ -1284,7 +1284,7 @@ dj_synd        shipped  0.827 ns      0.381 ns      ``make pnr`` on 9300af3
 dj_sched       shipped  0.408 ns      0.187 ns      ``make pnr`` on 9300af3
 dj_part        4 lanes  1.227 ns      0.556 ns      ``make pnr`` on 9300af3
 dj_mexch       8 lanes  1.020 ns      0.456 ns      ``make pnr`` on a145df5
-dj_enc         8 lanes  1.710 ns      0.772 ns      ``make pnr`` on 0bdbbcb
+dj_enc         8 lanes  1.557 ns      0.688 ns      ``make pnr`` on 8fa2e08
 dj_llrin       16 lanes 1.765 ns      0.950 ns      ``make pnr`` on ebfb41c
 ============== ======== ============= ============= ===========================
 

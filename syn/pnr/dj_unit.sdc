@@ -25,7 +25,7 @@ set latencies {
   dj_sched   {0.408 0.187}
   dj_part:DJ_CFG_L4   {1.227 0.556}
   dj_mexch:DJ_CFG_L8  {1.020 0.456}
-  dj_enc:DJ_CFG_L8    {1.710 0.772}
+  dj_enc:DJ_CFG_L8    {1.557 0.688}
   dj_llrin:DJ_CFG_L16 {1.765 0.950}
 }
 # a reduced build has a tree of its own, so its figure is keyed by unit and CFG

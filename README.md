@@ -90,7 +90,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | `make accuracy` | the floating-point against fixed-point sweep, exact and approximate check node (outside CI, about 20 minutes) |
 | `make synth` | whole-block synthesis for IHP SG13G2 and timing with OpenSTA (outside CI, 15 to 40 minutes) |
 | `make syn-part` | synthesis and timing of one partition (outside CI) |
-| `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI; the units run one after another, and the eleven of the layout table took 1,108 minutes between them) |
+| `make pnr` | layout of every unit with the OpenROAD flow, one configuration and one constraint file; `UNITS="dj_regs dj_jobq"` picks some (outside CI; the units run one after another, and the twelve of the layout table took 1,123 minutes between them) |
 | `make gate` | synthesis of the gate build to a netlist, tests `clean`, `random` and `enc_loopback` on it and on the gate build's RTL in Verilator with their port traces compared cycle by cycle, and the reset check of the whole netlist in Icarus from X (outside CI, about 10 minutes) |
 | `make cases` | rebuilds the code files, including the model sweep that picks the approximate-minimum offsets (needs galois, 15 to 20 minutes) |
 
@@ -226,15 +226,14 @@ routed tree, and the flow's hooks add no signal net and no cell
 
 The rows below come from runs of `make pnr` (one unit each) on an 8-core
 machine, up to six at once, on commit 9300af3, on commit a145df5 for dj_stats
-and dj_mexch, on commit ebfb41c for dj_llrin and on commit 0bdbbcb for dj_enc.
+and dj_mexch, on commit ebfb41c for dj_llrin and on commit 8fa2e08 for dj_enc.
 The RTL of the four commits is that of the present tree, and so is the flow
-configuration of each unit on the commit it was run on, except that the clock
-pin of dj_enc is now placed apart from its data pins. The dj_stats and dj_mexch
-runs were paused for 36 minutes while CI ran, and their times leave the pause
-out. The constraint file has since taken the routed figure of each row. A unit
-passes under the rule given in the microarchitecture, section Layout. The cell
-counts are standard cells after floorplanning, before any repair or clock tree
-buffer.
+configuration of each unit on the commit it was run on. The dj_stats and
+dj_mexch runs were paused for 36 minutes while CI ran, and their times leave the
+pause out. The constraint file has since taken the routed figure of each row. A
+unit passes under the rule given in the microarchitecture, section Layout. The
+cell counts are standard cells after floorplanning, before any repair or clock
+tree buffer.
 
 | Unit | Size | Result | Setup, slow and fast | Hold, slow and fast | Recovery, slow and fast | Removal, slow and fast | Routed figure, slow and fast |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -248,7 +247,7 @@ buffer.
 | dj_sched | shipped | PASS: 1,932 cells, routed, no router violation, 44 min | +0.0326 ns, +0.4570 ns | +0.0839 ns, +0.0102 ns | +0.5410 ns, +4.0250 ns | +0.8580 ns, +0.4051 ns | 0.408 ns, 0.187 ns |
 | dj_stats | shipped | PASS: 5,981 cells, routed, no router violation, 60 min | +0.6512 ns, +1.3227 ns | +0.5244 ns, +0.1061 ns | +0.4241 ns, +3.8926 ns | +0.4451 ns, +0.2846 ns | 0.582 ns, 0.275 ns |
 | dj_mexch | 8 lanes | PASS: 11,509 cells, routed, no router violation, 45 min | +0.2245 ns, +1.3914 ns | +0.2720 ns, +0.0941 ns | +5.6790 ns, +5.6983 ns | +0.3372 ns, +0.3399 ns | 1.020 ns, 0.456 ns |
-| dj_enc | 8 lanes | FAIL: 27,706 cells, routed, 8 router violations, 127 min | -0.0825 ns, +1.9451 ns | +0.1699 ns, -0.0410 ns | +0.3585 ns, +3.2352 ns | +0.4178 ns, +0.5151 ns | 1.710 ns, 0.772 ns |
+| dj_enc | 8 lanes | PASS: 27,706 cells, routed, no router violation, 85 min | +0.3071 ns, +1.7353 ns | +0.1666 ns, +0.0196 ns | +0.6081 ns, +3.4104 ns | +0.4549 ns, +0.4943 ns | 1.557 ns, 0.688 ns |
 | dj_llrin | 16 lanes | FAIL: 22,217 cells, 12 macros, routed, no router violation, 108 min | -0.1424 ns, +1.5352 ns | +0.0523 ns, -0.1163 ns | +0.4669 ns, +3.2338 ns | +0.3792 ns, +0.5256 ns | 1.765 ns, 0.950 ns |
 
 ## Release 1.0
@@ -289,7 +288,7 @@ is that of the present tree, except CI and layout, which name their commits:
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
 | CI | 262 checks passed, none failed, 32 min 0 s on 8 cores (commit a145df5) | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
-| make pnr | not met on commits 9300af3, a145df5, ebfb41c and 0bdbbcb (layout table under Measured results) | `make pnr` |
+| make pnr | not met on commits 9300af3, a145df5, ebfb41c and 8fa2e08 (layout table under Measured results) | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
 
 ## Known issues
@@ -317,16 +316,6 @@ is that of the present tree, except CI and layout, which name their commits:
     RAM read register to `llr_rd_data_o[178]`. The clock of that register
     arrives 0.27 ns before the unit's routed figure, at which the output's hold
     is split.
-  - dj_enc (8 lanes) misses setup at the slow corner by 0.0825 ns from the
-    encoder input `s_enc_i[1]` to the length error register of dj_enc_in,
-    through 7.3 ns of buffers and logic. It misses hold at the fast corner by
-    0.0410 ns from a release register to `release_code_o[0]`, whose clock
-    arrives 0.20 ns before the unit's routed figure, at which the output's hold
-    is split. The detailed router left 8 violations at two places, both Metal2
-    spacing between `clk_i` and a `code_i` pin beside it at the die edge. The
-    clock pin of dj_enc is now placed apart from its data pins as in the other
-    units with a pin on nearly every track, and no run with that placement has
-    finished.
 
   At the slews of the macro paths in dj_codetab_ram and dj_out, the slow-corner
   libraries of the macros (1.08 V, 125 °C) ask for 0.754 ns of hold on the
@@ -348,6 +337,13 @@ is that of the present tree, except CI and layout, which name their commits:
   At the start of that repair the worst hold path (-1.794 ns) ran from the
   shift read request ports to the address pins of a shift macro, which these
   ports reach through logic.
+- dj_enc (8 lanes) passes, but its margins depend on placement. In a run with
+  the same RTL and its clock pin among the data pins (`make pnr` on commit
+  0bdbbcb), it missed setup at the slow corner by 0.0825 ns from the encoder
+  input `s_enc_i[1]` to the length error register of dj_enc_in, through 7.3 ns
+  of buffers and logic, and hold at the fast corner by 0.0410 ns at
+  `release_code_o[0]`. In the passing run the release outputs keep 0.0196 ns of
+  hold at the fast corner.
 - dj_jobq is repaired to 0.1 ns of hold instead of the shared 0.2 ns. The
   library has no flop with a load enable, so each of the 32 entries of a queue
   keeps its value through a multiplexer from its own output, a loop with about
