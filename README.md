@@ -115,7 +115,7 @@ make lint-tb-build elab test coverage formal mutants-ci
 | RAM wrapper shapes of the shipped build correct on the kit's SRAM models (macro branch) | every one | 7 of 7 (16 instances), random, masked, alternating-row, read-after-write and idle cycles against a reference memory | `make test-ram` |
 | proofs of ordering, ownership, loss, progress and the code-table write wait | pass | 8 of 8, all unbounded (k-induction, or PDR for the queue and order-list proofs) | `make formal` |
 | simulation speed, shipped build (a measurement, no target) | | 2,800 to 3,200 cycles/s on an idle machine | `make sim-speed` |
-| CI wall time on an 8-core machine | at most 30 minutes | 32 min 0 s on commit a145df5, clean clone, empty HOME, nothing else running (262 checks passed, none failed): lint and the builds 14 min 38 s, elab 41 s, test 3 min 7 s, coverage 3 min 46 s, formal 6 min 3 s (363 s of it the dj_out proof), mutants 3 min 36 s. Later commits change only the documents and the layout flow, which CI does not read | `.ci/run` |
+| CI wall time on an 8-core machine | at most 30 minutes | 38 min 48 s on commit 9b3a6fb, clean clone, empty HOME, nothing else running (262 checks passed, none failed): lint and the builds 16 min 52 s, elab 54 s, test 4 min 28 s, coverage 4 min 39 s, formal 6 min 29 s (388 s of it the dj_out proof), mutants 5 min 8 s. Later commits change only the documents and the layout flow, which CI does not read | `.ci/run` |
 | CI wall time on 2 cores | at most 100 minutes | 77 min 40 s on commit 97dc580 (259 checks passed, 1 failed: Verilator lint of z64 on an unused bit of the code table's shift value, mended in f70fb1d), on cores 0 and 1 of a machine whose other six cores ran six layout runs; lint and the builds took 43 min 11 s, elab 1 min 22 s, test 8 min 39 s, coverage 10 min 34 s, formal 5 min 10 s, mutants 8 min 22 s | `.ci/run` under `taskset -c 0,1`, clean clone, empty HOME |
 
 Accuracy, fixed-point model against floating-point model of the same mode at a
@@ -286,7 +286,7 @@ is that of the present tree, except CI and layout, which name their commits:
 | coverage | 99.6 % of lines and branches, 68 of 68 cover points | `make coverage` (in `.ci/run`) |
 | formal | 8 of 8 proofs pass, all unbounded | `make formal` (in `.ci/run`) |
 | mutants | 40 killed, none survived, 1 waived with its reason (M36) | `make mutants-ci` (in `.ci/run`) |
-| CI | 262 checks passed, none failed, 32 min 0 s on 8 cores (commit a145df5) | `.ci/run` |
+| CI | 262 checks passed, none failed, 38 min 48 s on 8 cores (commit 9b3a6fb) | `.ci/run` |
 | make synth | not run on this RTL | `make synth` |
 | make pnr | not met on commits 9300af3, a145df5, ebfb41c and 8fa2e08 (layout table under Measured results) | `make pnr` |
 | make gate | not run on this RTL | `make gate` |
@@ -362,9 +362,10 @@ is that of the present tree, except CI and layout, which name their commits:
   the code table, and no cell area of dj_llrin or dj_out has been recorded, so
   the core fill of these units rests on their macro area (microarchitecture,
   section Layout).
-- The 8-core CI run of commit a145df5 took 32 min 0 s with nothing else
+- The 8-core CI run of commit 9b3a6fb took 38 min 48 s with nothing else
   running, past the aim of 30 minutes. Its lint and testbench build stage took
-  14 min 38 s of that.
+  16 min 52 s of that. A run of commit a145df5, whose files read by CI are the
+  same, took 32 min 0 s on another 8-core machine.
 - The partition, dj_enc, dj_mexch and dj_llrin are laid out with 4, 8, 8 and 16
   lanes, because their runs at the next larger sizes tried were stopped in
   detailed routing after 100 minutes or, for dj_llrin at 20 lanes, by a fault of
@@ -372,7 +373,7 @@ is that of the present tree, except CI and layout, which name their commits:
   larger sizes have not been run on the present RTL, and no layout of the
   shipped sizes of these units exists.
 - The formal stage of CI lasts as long as the dj_out proof, which starts
-  first (363 s in the 8-core run on commit a145df5).
+  first (388 s in the 8-core run on commit 9b3a6fb).
 - The 2-core CI figure (77 min 40 s) was taken beside six layout runs on the
   other cores of the machine, not on an idle 2-core machine, and on commit
   97dc580, whose lint of z64 failed on one unused bit since mended. No idle
