@@ -73,9 +73,9 @@ export PDN_TCL = $(PNR_DIR)/pdn.tcl
 # The exchange units carry more pins than every second track of the die edges can take
 # (6,347 on the 24-lane dj_mexch), so pins may sit on every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-# dj_sched, dj_synd, dj_jobq, dj_mexch, dj_regs and dj_enc have a pin on nearly every track of
-# their edges, and the router left Metal spacing violations between the clock net and the data
-# pins beside the clock pin, so the clock pin is placed first with no other pin within 5 um of it.
+# These units have a pin on nearly every track of their edges, and the router left Metal
+# spacing violations between the clock net and the data pins beside the clock pin, so the clock
+# pin is placed first with no other pin within 5 um of it.
 ifneq ($(filter dj_sched dj_synd dj_jobq dj_mexch dj_regs dj_enc,$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 endif
